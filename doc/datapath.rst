@@ -1,0 +1,141 @@
+.. ============================================================================
+.. datapath.rst : detector arithmetic, bit for bit
+.. ============================================================================
+
+==================================
+Papakura-CFAR Detector Arithmetic
+==================================
+
+This section defines every value on the decision and report ports as integer
+arithmetic. The reference model implements exactly these formulas, so the
+design and the model agree bit for bit. Division ``a / b`` below is the real
+quotient, and ``floor`` makes it an integer. ``sat(v)`` is ``min(v, 65535)``
+for the non-negative values that occur here.
+
+1 Power and integration
+=======================
+
+I and Q are 18-bit two's-complement values. The cell power is
+P = I*I + Q*Q, at most 2^35, held in 36 bits. The first sweep of a group
+writes P, and each later sweep adds P to the stored value, saturating at
+2^36 - 1. A cell that no sweep of the group wrote has power 0.
+
+2 Level
+=======
+
+The level of an integrated power P is an unsigned Q6.10 value (1024 codes per
+octave), computed as follows.
+
+1. If P = 0 the level is 0 (the floor code).
+2. e = floor(log2 P), from 0 to 35.
+3. x = (P * 2^(35 - e)) mod 2^35, the 35-bit fraction of the normalised
+   value.
+4. s = floor(x / 2^29), the segment (0 .. 63), and
+   u = floor(x / 2^19) mod 1024, the interpolation fraction.
+5. B[i] = floor(16384 * log2(1 + i/64) + 1/2) for i = 0 .. 64. B[0] = 0 and
+   B[64] = 16384. The RTL holds these 65 values as constants.
+6. f = B[s] + floor(((B[s+1] - B[s]) * u + 512) / 1024).
+7. level = 1024 * e + floor((f + 8) / 16).
+
+The largest level is 36864. The converter's error against double-precision
+1024 * log2 P is below 0.7 codes (0.0007 log2 units) over the whole 36-bit
+range.
+
+3 Window
+========
+
+N is even, K = N/2 and G is the guard count. For the cell under test (CUT) r
+of a sweep of length L, the leading subwindow is cells r-G-K .. r-G-1 and the
+lagging subwindow is cells r+G+1 .. r+G+K. A subwindow is in use when all its
+cells lie in 0 .. L-1. When both are in use the window has n = N cells and
+the full constant row applies. Otherwise the one complete subwindow is used
+alone, n = K, and the edge row applies. X(1) <= X(2) <= .. <= X(n) are the
+levels of the window in use in ascending order. S1(j) and S2(j) are the sums
+of X(1) .. X(j) and of their squares, T1 = S1(n) and T2 = S2(n). SL and SG
+are the sums of the leading and the lagging subwindow.
+
+The edge row uses its own scalar constants and tables, the censoring start
+p_e = ceil(p/2) and the OS rank k_e = ceil(kos/2). In the full row p_e = p
+and k_e = kos.
+
+4 Constants
+===========
+
+The constant formats are given in the table below.
+
+===================  ========  ================  ===========================
+Constant             Width     Format            Use
+===================  ========  ================  ===========================
+CA, GO, SO, OS       16        unsigned Q6.10    added to the mean or X(k_e)
+offsets
+C0                   16        unsigned Q6.10    excision threshold offset
+gamma_D              16        unsigned Q6.10    excision detection offset
+alpha_k              16        unsigned Q6.10    ACOSD censoring offset,
+                                                 table entry bits 15..0
+c_k                  20        unsigned Q8.12    ACCAD censoring constant
+gamma_d              20        unsigned Q8.12    ACOSD threshold factor
+g_d                  20        unsigned Q8.12    ACCAD threshold factor
+R[j]                 21        unsigned Q1.20    reciprocal, fixed in RTL
+===================  ========  ================  ===========================
+
+The reciprocal table is R[j] = floor(2^20 / j + 1/2) for j = 1 .. 48, and
+mean(S, j) = floor((S * R[j] + 2^19) / 2^20).
+
+5 Censoring
+===========
+
+In ACOSD and ACCAD the test t_k is evaluated for every depth k from p_e to
+n-1, with the table entry of depth k from the row in use.
+
+=======  ===================================================================
+Mode     t_k
+=======  ===================================================================
+ACOSD    X(k+1) > X(k) + alpha_k
+ACCAD    D_k > 0 and D_k * D_k * 4096 > c_k * (k * S2(k) - S1(k) * S1(k)),
+         with D_k = k * X(k+1) - S1(k) as a signed integer
+=======  ===================================================================
+
+The censoring depth d is chosen by the direction.
+
+* Forward: d is the smallest k with t_k set, or n when no test is set.
+* Backward: d is one more than the largest k with t_k clear, or p_e when
+  every test is set.
+
+6 Thresholds
+============
+
+The threshold T of each mode is given in the table below. Every result is
+saturated with ``sat``.
+
+========  ==================================================================
+Mode      T
+========  ==================================================================
+CA        mean(T1, n) + off_ca
+GO        max(mean(SL, K), mean(SG, K)) + off_go, or the in-use mean alone
+SO        min(mean(SL, K), mean(SG, K)) + off_so, or the in-use mean alone
+OS        X(k_e) + off_os
+ACOSD     X(1) + floor((gamma_d * (X(d) - X(1)) + 2048) / 4096)
+ACCAD     mean(S1(d) + floor((g_d * isqrt(d * S2(d) - S1(d)^2) + 2048) / 4096),
+          d), with isqrt(v) = floor(sqrt(v))
+EXC       Section 7
+========  ==================================================================
+
+The decision is hit = X0 > T, where X0 is the CUT's level. The reported
+depth is d in ACOSD and ACCAD, n in CA, GO, SO and OS, and the kept count in
+excision.
+
+7 Excision
+==========
+
+Excision keeps a state V (the last greater mean), the last threshold T and a
+disable flag. Excision is disabled for the first CUT of a sweep and for the
+CUT after a wholly excised one. For every other CUT the excision threshold is
+B = V + C0, computed without saturation, and a reference cell is kept when its
+level is at most B. When excision is disabled every cell is kept.
+
+For each in-use subwindow w, c_w is its kept count and s_w the sum of its
+kept levels. When some in-use subwindow has c_w = 0 it is wholly excised. T
+and V keep their previous values and excision is disabled for the next CUT.
+Otherwise V = max of mean(s_w, c_w) over the in-use subwindows and
+T = sat(V + gamma_D). The reported depth is the sum of c_w over the in-use
+subwindows in both cases.

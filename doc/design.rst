@@ -1,0 +1,139 @@
+.. ============================================================================
+.. design.rst : detector microarchitecture and unit interfaces
+.. ============================================================================
+
+=====================================
+Papakura-CFAR Design Description
+=====================================
+
+1 Structure
+===========
+
+The block has one clock (``clk``) and one asynchronous active-low reset, which
+``pk_rst_sync`` releases synchronously. Two halves share a ping-pong pair of
+sweep buffer banks. The ingest half (``pk_ing``) integrates group g+1 into one
+bank while the detector half reads group g from the other. Once a detector
+sweep starts, every detector stage advances every cycle and no unit applies
+backpressure to another. Report backpressure stops at the report FIFO in
+``pk_rpt``.
+
+The units and their module files are listed in the table below.
+
+============  =============================================================
+Unit          Contents
+============  =============================================================
+pk_ing        AXI4-Stream input, trigger time, square-law power, saturating
+              integration, the two banks, ownership and descriptors, errors
+pk_win        Detector sequencer, bank fetches, log2 converter, edge flags
+pk_rank       Leading and lagging sorters, running sums, descending walk
+pk_cen        Censoring tests, three depths per cycle, depth selection
+pk_exc        Excision greater-of loop
+pk_thr        Thresholds of every mode, delay matching, decision compare
+pk_rpt        Decision port, records, FIFOs, per-sweep counts, histogram
+pk_csr        APB4 registers, shadow and active sets, counters, interrupt
+============  =============================================================
+
+Shared include files are ``rtl/include/pk_defs.vh`` (formats, mode codes,
+flags and the latency figures) and ``rtl/include/pk_regs.vh`` (the register
+map). Every latency figure in ``pk_defs.vh`` is exact and independent of data,
+mode and depth.
+
+2 Detector schedule
+===================
+
+A sweep starts when a bank is ready and the previous sweep has drained
+(``rpt_busy`` low). ``pk_win`` pulses ``win_take`` for one cycle, and
+``pk_csr`` copies the shadow set into the active set in that cycle when the
+descriptor carries the commit tag. The active configuration is stable from
+the cycle after ``win_take`` until the next ``win_take``.
+
+The prologue is ``PK_PROLOGUE`` cycles long for every configuration. It sends
+one clear beat to ``pk_rank`` and then loads lagging cells G+1 .. G+K-1 at one
+per cycle. Slot r (r = 0 .. L-1) then starts at cycle ``PK_PROLOGUE + 8r``
+after ``win_take``. In each slot the sequencer reads three cells from the bank
+in the first three cycles: the cell under test r, the lagging insert r+G+K and
+the leading insert r-G-1, each only when it lies inside the sweep. The
+slot's update beat to ``pk_rank`` carries the two inserts, the two removal
+flags (lagging r+G for r >= 1, leading r-G-K-1) and the CUT fields, and has
+``win_upd_slot`` set. Its cycle within the slot is fixed.
+
+3 Unit interfaces
+=================
+
+3.1 Ingest to sequencer
+-----------------------
+
+``ing_desc_valid`` is high while a bank is ready, and the ``ing_desc_*``
+fields describe the oldest ready group. ``win_take`` is a one-cycle pulse
+that moves that bank to detecting, and ``ing_desc_*`` must be sampled in the
+same cycle. ``win_release`` is a one-cycle pulse after the last bank read of
+the sweep, which frees the bank. ``win_rd_en`` and ``win_rd_addr`` read the
+detecting bank, and ``ing_rd_data`` holds the power ``PK_BANK_RD_LAT``
+cycles later, already forced to zero at or beyond the written-length mark.
+
+3.2 Sequencer to ranking
+------------------------
+
+An update beat has ``win_upd_valid`` high. A clear beat (``win_upd_clear``)
+empties both sorters and zeroes the running sums, and carries nothing else.
+Other beats may insert one cell into each sorter (``win_*_ins`` with level
+and range index) and remove the oldest entry of each sorter (``win_*_rem``).
+A removal and an insertion in one sorter on one beat form one step. Prologue
+beats carry one lagging insert each and may arrive on consecutive cycles.
+Slot beats arrive exactly 8 cycles apart and carry ``win_upd_slot`` with the
+CUT fields: range index, level X0, ``win_cut_first``, ``win_cut_last`` and
+the in-use flags ``win_lead_use`` and ``win_lag_use``. At least one in-use
+flag is always set.
+
+3.3 Ranking outputs
+-------------------
+
+``PK_RANK_LAT`` cycles after a slot beat, ``pk_rank`` starts a walk of exactly
+eight beats on consecutive cycles (``rank_walk_valid``, first beat
+``rank_walk_first``, last beat ``rank_walk_last``). Every walk beat has four
+lanes. Lane i of beat b carries rank j = n - 3b - i, its level X(j), and the
+prefix sums S1(j) and S2(j) of the j lowest levels of the window in use, with
+``rank_walk_lane_valid[i]`` set when j >= 1. Lane 3 repeats as lane 0 of the
+next beat. Ranks count the in-use subwindows only, and ties in level are
+ordered by range index, the older cell ranking lower.
+
+The per-slot fields (``rank_n``, ``rank_t1``, ``rank_t2``, ``rank_sum_lead``,
+``rank_sum_lag``, ``rank_x1``, ``rank_cut_*``, ``rank_lead_use``,
+``rank_lag_use`` and the sorter contents ``rank_*_level`` and
+``rank_*_valid``) are valid from ``rank_walk_first`` and hold for the eight
+beats. The sums count only the subwindows in use, except ``rank_sum_lead``
+and ``rank_sum_lag``, which always hold their own subwindow's sum. The
+sorter contents are in ascending key order from entry 0 with valid entries
+first.
+
+3.4 Censoring, excision and threshold
+-------------------------------------
+
+``pk_cen`` pulses ``cen_valid`` exactly ``PK_CEN_LAT`` cycles after
+``rank_walk_first`` with the depth d and X(d), S1(d) and S2(d). ``pk_exc``
+pulses ``exc_valid`` exactly ``PK_EXC_LAT`` cycles after ``rank_walk_first``
+with the excision threshold and kept count. Both hold their outputs until the
+next pulse. ``pk_thr`` issues ``thr_dec_valid`` exactly ``PK_THR_LAT`` cycles
+after ``rank_walk_first`` in every mode, and ``pk_rpt`` drives the decision
+port ``PK_RPT_LAT`` cycles later.
+
+3.5 Registers to units
+----------------------
+
+``csr_mode``, ``csr_dir``, ``csr_n``, ``csr_p``, ``csr_kos``, ``csr_g``, the
+scalar constants and the per-depth tables are the active set. Table entry k
+of ``csr_cen_full`` sits at bits ``[(k-1)*20 +: 20]`` for k = 1 .. N_max-1,
+entry d of ``csr_thr_full`` at ``[(d-1)*20 +: 20]`` for d = 1 .. N_max, and
+the edge tables likewise up to K_max-1 and K_max. ``csr_ing_m`` is the M for
+a group that starts in this cycle and ``csr_ing_tag`` says that such a group
+takes the commit tag. ``pk_ing`` pulses ``ing_group_start`` when a group
+starts and ``ing_tag_drop`` when it discards a tagged group.
+
+3.6 Reports
+-----------
+
+``pk_rpt`` latches the descriptor fields at ``win_take``. ``rpt_busy`` is high
+from the cycle after ``win_take`` until the cycle after the sweep's last
+decision. ``rpt_sweep_done`` pulses when a sweep's summary is formed, and
+``rpt_sum_*`` and ``rpt_hist_data`` (bin ``csr_hist_bin``) show the readable
+copy, which is frozen while ``csr_hold`` is set.
