@@ -1,0 +1,115 @@
+.. ============================================================================
+.. design_review.rst : review findings against the plan
+.. ============================================================================
+
+========================
+Design Review Findings
+========================
+
+The plan was reviewed against the requirements before the RTL was written,
+by working concrete cases through it at limits, under errors and across
+mode changes, and by recomputing its budgets. A second reading of the plan
+added cases 8 to 12. The table below gives each failing case, its severity,
+the fix, and the test or run that covers it. Test names are the top-level
+cases run by ``make test`` unless another target is named.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - At N = 48 and G = 4 the prologue loaded lagging cells 5 .. 28 and
+       slot 0 inserted cell 28 again, so CUTs 0 .. 22 held cell 28 twice and
+       lacked one cell. N = 8 and G = 0 failed the same way.
+     - High
+     - The prologue loads G+1 .. G+K-1. Slot r inserts r+G+K and r-G-1 and
+       removes r+G (r >= 1) and r-G-K-1, each only inside the sweep.
+     - ``review_edges``, ``ca_family``, the pk_rank unit test, the sorter
+       multiset assertion and ``make formal``
+   * - 2
+     - ACOSD at CUT 10 (N = 48, G = 4) took X(1) from the incomplete leading
+       subwindow and raised T from 18.0 to 26.0, missing a target at 20.0.
+       The sorters were never emptied between sweeps.
+     - High
+     - Only the subwindows in use feed the walk, X(1), the totals and
+       excision. The prologue clears both sorters and the sums.
+     - ``review_edges`` with a low cell planted in the incomplete subwindow,
+       and back-to-back sweeps with different data
+   * - 3
+     - For P = 2^30 + 2^23 + 15,032 exact rounding gives level 30,732 and a
+       64-segment chord gives 30,731. Both meet 0.002, but a model using one
+       and RTL using the other differ by one code.
+     - High
+     - The level is defined by the converter's integer arithmetic, which the
+       model implements. The 0.002 bound is checked separately against
+       double precision.
+     - The log2 unit test (bit for bit and against double precision) and
+       every top-level case
+   * - 4
+     - After reset N, p, kos and M were 0, so a group never completed and
+       held its bank. With N and p in separate registers, (48, 24) could not
+       reach (16, 8) in either write order.
+     - High
+     - Legal reset values for the shadow, active and ingest settings. Mode,
+       direction, N, p, kos and G share DET_CFG and are checked together.
+     - ``reset_defaults`` and ``config_steps``
+   * - 5
+     - With the sink stalled through sweeps s and s+1, the summary of s+1
+       was dropped and no record carried its overflow flag.
+     - Medium
+     - Summaries have their own queue. A full queue merges the new summary
+       into the newest queued one with a lost count and the OR of the flags.
+     - ``sink_stall``
+   * - 6
+     - A one-beat sweep, a header and cell 0 of the next sweep read cell 0
+       four cycles after its last read, and beats accepted at cycles 0 and 3
+       put a read and a write in one cycle. Either loses a term for M >= 2.
+     - Medium
+     - ``s_axis_tready`` is high only on one phase of a free-running phase
+       bit, and a beat's write lands before the cell can be read again.
+     - ``input_errors`` with one-beat and short sweeps at M >= 2 and
+       irregular gaps
+   * - 7
+     - The formal build at N = 8 with a 32-cell buffer cannot hold L = 64,
+       yet the range check refused every L below 64.
+     - Low
+     - L_min and L_max derive from the top parameters.
+     - ``make formal`` on the reduced build
+   * - 8
+     - A new M and the constants for it took effect on different groups, so a
+       group integrated with M = 1 could be detected with M = 16 offsets.
+     - High
+     - M is part of the shadow set. The first group that starts after COMMIT
+       takes the new M and a tag, and the detector copies the rest of the set
+       when that group's sweep starts.
+     - ``config_steps`` and ``registers`` (COMMIT with a group in flight)
+   * - 9
+     - An unfinished group survived a disable and absorbed the sweeps sent
+       after re-enabling, with the old trigger time and azimuth.
+     - High
+     - Clearing ENABLE discards the open group and frees its bank.
+     - ``input_errors`` (ENABLE cleared mid-group and set again)
+   * - 10
+     - Table writes made while COMMIT was pending gave one sweep a mixture of
+       two constant sets.
+     - High
+     - Shadow writes are refused with ``pslverr`` while a commit is pending.
+       A commit with no group in flight copies at once.
+     - ``config_steps`` (refused writes while pending)
+   * - 11
+     - A trigger in the cycle of its header's acceptance could give the
+       sweep the previous trigger time, depending on the input phase.
+     - Medium
+     - A trigger in the cycle of header acceptance belongs to that header.
+     - ``input_errors`` (trigger in the acceptance cycle)
+   * - 12
+     - The histogram and summary could change between the reads of one
+       sweep's words.
+     - Medium
+     - CTRL.HOLD freezes the readable summary and histogram together.
+     - ``registers`` (HOLD across a sweep end)
