@@ -1,0 +1,215 @@
+#!/usr/bin/env python3
+# =============================================================================
+# mutants.py : draw and run one-line RTL faults
+# =============================================================================
+"""Draw one-line faults into dv/mutants/mutants.tsv, or run the table.
+
+draw: lines are drawn with shuf from the RTL, half from control logic and
+half from datapath logic, and each gets the first operator of a fixed list
+that applies to it. Rows are only ever appended.
+
+run: every row is applied to a copy of the repository's rtl/ folder and its
+test is run against that copy. A row is killed when the test fails.
+"""
+
+import argparse
+import os
+import re
+import shutil
+import subprocess
+import sys
+
+TABLE = "dv/mutants/mutants.tsv"
+HEADER = ["id", "unit", "file", "line", "class", "old", "new", "test", "waiver"]
+
+# fixed operator list, tried in this order
+OPERATORS = [
+    ("eq-ne", r" == ", " != "),
+    ("ne-eq", r" != ", " == "),
+    ("and-or", r" && ", " || "),
+    ("or-and", r" \|\| ", " && "),
+    ("ge-gt", r" >= ", " > "),
+    ("gt-ge", r" > ", " >= "),
+    ("lt-le", r" < ", " <= "),
+    ("add-sub", r" \+ ", " - "),
+    ("sub-add", r" - ", " + "),
+    ("one-zero", r"1'b1", "1'b0"),
+    ("zero-one", r"1'b0", "1'b1"),
+    ("not-drop", r"!(?!=)", ""),
+    ("inv-drop", r"~", ""),
+    ("bit-and-or", r" & ", " | "),
+    ("bit-or-and", r" \| ", " & "),
+]
+
+CONTROL_HINTS = re.compile(
+    r"\b(if|case|state|valid|ready|take|release|first|last|busy|pending|"
+    r"full|empty|enable|phase|start|done|use|tag|hold|cnt|count|_en)\b|"
+    r"_q\b|_s\d\b.*\?")
+SKIP = re.compile(r"^\s*(//|module|endmodule|input|output|wire|reg|"
+                  r"localparam|parameter|`|\)|\(|end|begin|else\s*$)")
+
+UNIT_TESTS = {
+    "win": "test-log2 test-top",
+    "rank": "test-rank",
+    "cen": "test-cen",
+    "thr": "test-top",
+    "exc": "test-top",
+    "ing": "test-top",
+    "rpt": "test-top",
+    "csr": "test-top",
+    "common": "test-top",
+}
+
+
+def rtl_files():
+    files = []
+    for unit in sorted(os.listdir("rtl")):
+        path = os.path.join("rtl", unit)
+        if not os.path.isdir(path) or unit == "include":
+            continue
+        for name in sorted(os.listdir(path)):
+            if name.endswith(".v") and "generated" not in open(
+                    os.path.join(path, name)).read(400):
+                files.append((unit, os.path.join(path, name)))
+    return files
+
+
+def operator_for(text, start):
+    for step in range(len(OPERATORS)):
+        name, pattern, repl = OPERATORS[(start + step) % len(OPERATORS)]
+        if name in ("gt-ge", "lt-le") and "<=" in text and "if" not in text:
+            continue
+        if re.search(pattern, text):
+            return name, re.sub(pattern, repl, text, count=1)
+    return None, None
+
+
+def candidates():
+    pools = {"control": [], "data": []}
+    for unit, path in rtl_files():
+        for number, text in enumerate(open(path), start=1):
+            body = text.split("//")[0].rstrip()
+            if not body.strip() or SKIP.match(body):
+                continue
+            name, _ = operator_for(body, 0)
+            if name is None:
+                continue
+            kind = "control" if CONTROL_HINTS.search(body) else "data"
+            pools[kind].append(f"{unit}\t{path}\t{number}")
+    return pools
+
+
+def read_table():
+    if not os.path.exists(TABLE):
+        return []
+    rows = []
+    for line in open(TABLE):
+        if line.startswith("#") or line.startswith("id\t") or not line.strip():
+            continue
+        rows.append(dict(zip(HEADER, line.rstrip("\n").split("\t"))))
+    return rows
+
+
+def draw(args):
+    rows = read_table()
+    taken = {(row["file"], row["line"]) for row in rows}
+    pools = candidates()
+    new_rows = []
+    for kind in ("control", "data"):
+        pool = [c for c in pools[kind]
+                if tuple(c.split("\t")[1:3]) not in taken]
+        seed_file = os.path.join(args.build, f"shuf_seed_{kind}")
+        os.makedirs(args.build, exist_ok=True)
+        with open(seed_file, "w") as handle:
+            handle.write(f"papakura-{kind}-{args.seed}\n" * 4096)
+        picked = subprocess.run(
+            ["shuf", "-n", str(args.count // 2), f"--random-source={seed_file}"],
+            input="\n".join(pool) + "\n", capture_output=True, text=True,
+            check=True).stdout.split("\n")
+        for entry in filter(None, picked):
+            unit, path, number = entry.split("\t")
+            old = open(path).read().split("\n")[int(number) - 1]
+            index = len(rows) + len(new_rows)
+            _, new = operator_for(old.split("//")[0].rstrip(), index)
+            new_rows.append({
+                "id": f"M{index + 1:02d}", "unit": unit, "file": path,
+                "line": number, "class": kind, "old": old.strip(),
+                "new": new.strip(), "test": UNIT_TESTS[unit], "waiver": "-"})
+    os.makedirs(os.path.dirname(TABLE), exist_ok=True)
+    exists = os.path.exists(TABLE)
+    with open(TABLE, "a") as handle:
+        if not exists:
+            handle.write("# Deliberate test bugs: each row is a one-line fault applied to\n")
+            handle.write("# a copy of rtl/ only, never to the shipped design.\n")
+            handle.write("\t".join(HEADER) + "\n")
+        for row in new_rows:
+            handle.write("\t".join(row[key] for key in HEADER) + "\n")
+    print(f"drew {len(new_rows)} rows into {TABLE}")
+
+
+def run(args):
+    rows = read_table()
+    if args.ids:
+        rows = [row for row in rows if row["id"] in args.ids.split(",")]
+    if args.units:
+        rows = [row for row in rows if row["unit"] in args.units.split(",")]
+    root = os.getcwd()
+    results = []
+    for row in rows:
+        work = os.path.abspath(os.path.join(args.build, row["id"]))
+        shutil.rmtree(work, ignore_errors=True)
+        os.makedirs(work)
+        shutil.copytree("rtl", os.path.join(work, "rtl"))
+        for name in os.listdir(root):
+            if name not in ("rtl", "build", ".git"):
+                os.symlink(os.path.join(root, name), os.path.join(work, name))
+        target = os.path.join(work, row["file"])
+        lines = open(target).read().split("\n")
+        index = int(row["line"]) - 1
+        if index >= len(lines) or lines[index].strip() != row["old"]:
+            results.append((row, "line gone"))
+            continue
+        indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+        lines[index] = indent + row["new"]
+        open(target, "w").write("\n".join(lines))
+        log = os.path.join(work, "run.log")
+        build = subprocess.run(
+            ["make", "-C", work, "lint-verilator", f"BUILD={work}/build"],
+            stdout=open(log, "w"), stderr=subprocess.STDOUT)
+        if build.returncode != 0:
+            results.append((row, "does not build"))
+            continue
+        test = subprocess.run(
+            ["make", "-C", work] + row["test"].split() + [f"BUILD={work}/build"],
+            stdout=open(log, "a"), stderr=subprocess.STDOUT)
+        status = "killed" if test.returncode != 0 else "survived"
+        if status == "survived" and row["waiver"] != "-":
+            status = "waived"
+        results.append((row, status))
+        print(f"{row['id']} {row['unit']:6s} {status}", flush=True)
+    survivors = [r for r, s in results if s == "survived"]
+    waived = [r for r, s in results if s == "waived"]
+    with open(os.path.join(args.build, "report.txt"), "w") as handle:
+        for row, status in results:
+            handle.write(f"{row['id']}\t{row['unit']}\t{status}\t{row['test']}\n")
+    killed = sum(1 for _, s in results if s == "killed")
+    print(f"mutants: {killed} killed, {len(survivors)} survived, "
+          f"{len(waived)} waived, {len(results)} run")
+    if survivors or len(waived) > 2 or not results:
+        sys.exit(1)
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("action", choices=["draw", "run"])
+    parser.add_argument("--count", type=int, default=30)
+    parser.add_argument("--seed", default="first-draw")
+    parser.add_argument("--build", default="build/mutants")
+    parser.add_argument("--ids", default="")
+    parser.add_argument("--units", default="")
+    args = parser.parse_args()
+    {"draw": draw, "run": run}[args.action](args)
+
+
+if __name__ == "__main__":
+    main()
