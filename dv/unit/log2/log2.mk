@@ -1,8 +1,8 @@
 # =============================================================================
 # log2.mk : log2 converter unit test targets
 # =============================================================================
-# SIM_POPPY compiles and runs a testbench from "-f LIST +PLUSARGS" and exits
-# non-zero on a failure. SIM_VERILATOR builds a binary from Verilator options.
+# The simulator run comes from sim_run in the tools include. SIM_VERILATOR
+# builds a binary from Verilator options.
 
 BUILD_DIR     ?= build
 PYTHON        ?= python3
@@ -12,6 +12,7 @@ SIM_VERILATOR ?= $(VERILATOR) --binary --timing --assert --build-jobs 0
 LOG2_DIR     := dv/unit/log2
 LOG2_OUT     := $(BUILD_DIR)/log2
 LOG2_VECTORS := $(LOG2_OUT)/log2_vectors.hex
+LOG2_SEED    ?= 1
 
 .PHONY: test-log2 test-log2-vectors test-log2-verilator test-log2-sim
 
@@ -27,5 +28,5 @@ test-log2-verilator: test-log2-vectors
 	$(LOG2_OUT)/verilator/Vtb +vectors=$(LOG2_VECTORS)
 
 test-log2-sim: test-log2-vectors
-	$(if $(SIM_POPPY),,$(error SIM_POPPY is not set))
-	$(SIM_POPPY) -f $(LOG2_DIR)/log2.f +vectors=$(LOG2_VECTORS)
+	$(if $(sim_run),,$(error sim_run is not defined, include the tools make file))
+	$(call sim_run,-f $(LOG2_DIR)/log2.f,tb,$(LOG2_SEED),+vectors=$(LOG2_VECTORS))
