@@ -1,0 +1,648 @@
+# =============================================================================
+# block.py : transaction-level model of the whole detector block
+# =============================================================================
+from . import regs
+from .arith import POW_MAX, levels
+from .detector import DetectorSet, detect_sweep
+from .timing import (DECISION_DELAY, PROLOGUE, READY_DELAY, SLOT, START_DELAY,
+                     Ambiguous, Event, Thread, barrier, before, order)
+
+
+class SpecGap(Exception):
+    """The stimulus reaches a case that the specification leaves open."""
+
+
+class History:
+    """Values written by one thread and sampled by another."""
+
+    def __init__(self, initial):
+        self.initial = initial
+        self.entries = []
+
+    def add(self, event, value):
+        current = self.entries[-1][1] if self.entries else self.initial
+        if value != current:
+            self.entries.append((event, value))
+
+    def at(self, event):
+        value = self.initial
+        for source, v in self.entries:
+            if order(source, event) < 0:
+                value = v
+            else:
+                break
+        return value
+
+
+class Group:
+    def __init__(self, **fields):
+        self.seq = None
+        self.flags = 0
+        self.sweeps = 0
+        self.discarded = False
+        self.free_event = None
+        self.release = None
+        self.start_det = None
+        self.end = None
+        self.__dict__.update(fields)
+
+
+class Commit:
+    def __init__(self, request, snapshot, previous):
+        self.request = request
+        self.snapshot = snapshot
+        self.previous = previous
+        self.group = None
+        self.copy = None
+
+
+def pack_iq(i, q, junk=None):
+    """Pack one sample. Lane bits above the 18-bit value are sign or junk."""
+    if junk is None:
+        upper_i = 0x3F if i < 0 else 0
+        upper_q = 0x3F if q < 0 else 0
+    else:
+        upper_i = junk & 0x3F
+        upper_q = (junk >> 6) & 0x3F
+    lane_i = (i & 0x3FFFF) | (upper_i << 18)
+    lane_q = (q & 0x3FFFF) | (upper_q << 18)
+    return lane_i | (lane_q << 24)
+
+
+class Block:
+    def __init__(self, sink_ready_pct=100):
+        self.stim = Thread("stim")
+        self.apb = Thread("apb")
+        self.det = Thread("det")
+        self.last = {"stim": None, "apb": None}
+        self.in_run = False
+        self.backpressure = sink_ready_pct < 100
+
+        # registers
+        self.shadow = regs.reset_shadow()
+        self.next_set = dict(self.shadow)
+        self.active = History(dict(self.shadow))
+        self.enable = History(0)
+        self.hold = History(0)
+        self.length = History(regs.L_MAX)
+        self.irq_enable = History(0)
+        self.irq_events = []
+        self.irq_clears = []
+        self.counts = {a: [] for a in regs.COUNTERS}
+        self.commits = []
+
+        # ingest
+        self.trig_count = 0
+        self.last_trig = -1
+        self.trig_since_header = False
+        self.group = None
+        self.sweep_open = False
+        self.pos = 0
+        self.drop = None
+        self.drop_pos = 0
+        self.drop_len = 0
+        self.long_count = 0
+        self.long_group = None
+        self.overrun_pending = False
+        self.groups = []
+        self.completed = []
+
+        # outputs
+        self.stim_lines = []
+        self.apb_lines = []
+        self.dec_lines = []
+        self.rpt_lines = []
+        self.sweeps = []
+
+    # -------------------------------------------------------------------------
+    # Event bookkeeping
+    # -------------------------------------------------------------------------
+    def _event(self, thread, what):
+        e = thread.event(what)
+        other = "apb" if thread.name == "stim" else "stim"
+        seen = self.last[other]
+        if seen is not None and before(e, seen):
+            raise Ambiguous("%r written after %r but happens earlier" % (e, seen))
+        self.last[thread.name] = e
+        return e
+
+    def _count(self, addr, event):
+        self.counts[addr].append(event)
+
+    def _irq(self, bits, event):
+        self.irq_events.append((bits, event))
+
+    def pending_at(self, event):
+        """Commit record pending at an event, or None."""
+        for c in self.commits:
+            if c.copy is c.request:
+                continue
+            if order(c.request, event) > 0:
+                continue
+            if c.copy is None or order(c.copy, event) > 0:
+                return c
+        return None
+
+    # -------------------------------------------------------------------------
+    # Input driver
+    # -------------------------------------------------------------------------
+    def _beat_event(self, what):
+        if self.in_run:
+            self.stim.advance(1, 2)
+            e = self._event(self.stim, what)
+            self.stim.advance(1, 1)
+        else:
+            lo, hi = self.stim.lo, self.stim.hi
+            self.stim.hi = hi + 1
+            e = self._event(self.stim, what)
+            self.stim.lo, self.stim.hi = lo + 1, hi + 2
+        self.in_run = True
+        return e
+
+    def _trigger(self):
+        index = self.trig_count
+        self.trig_count += 1
+        self.last_trig = index
+        self.trig_since_header = True
+        return index
+
+    def trig_pulse(self):
+        self.in_run = False
+        self._event(self.stim, "trig")
+        self.stim.advance(1, 1)
+        self._trigger()
+        self.stim_lines.append("T")
+
+    def gap(self, cycles):
+        if cycles <= 0:
+            return
+        self.in_run = False
+        self.stim.advance(cycles, cycles)
+        self.stim_lines.append("G %d" % cycles)
+
+    def header(self, azim, trig=False, junk=0):
+        data = (azim & 0xFFFF) | ((junk & 0xFFFFFFFF) << 16)
+        self.stim_lines.append("S 1 0 %d %012x" % (int(trig), data))
+        e = self._beat_event("header")
+        if trig:
+            self._trigger()
+        enabled = self.enable.at(e)
+        no_trig = not self.trig_since_header
+        self.trig_since_header = False
+
+        if self.drop == "long":
+            self._finish_long(e)
+        self.drop = None
+        if self.group is not None and self.sweep_open:
+            self.group.flags |= regs.FLAG_SHORT
+            self._count(regs.CNT_LENGTH, e)
+            self._irq(regs.IRQ_LENGTH, e)
+            self._end_sweep(e)
+
+        if not enabled:
+            self._drop_sweep(e)
+            return
+        if no_trig:
+            self._count(regs.CNT_PROTO, e)
+            self._irq(regs.IRQ_PROTO, e)
+
+        if self.group is not None:
+            self.group.flags |= regs.FLAG_NO_TRIG if no_trig else 0
+            self.sweep_open = True
+            self.pos = 0
+            return
+
+        if not self._bank_free(e):
+            if no_trig:
+                raise SpecGap("header without trigger that overruns")
+            self._count(regs.CNT_OVERRUN, e)
+            self._irq(regs.IRQ_OVERRUN, e)
+            self.overrun_pending = True
+            self._drop_sweep(e)
+            return
+
+        # group start
+        length = self.length.at(e)
+        commit = self.pending_at(e)
+        tagged = commit is not None and commit.group is None
+        if tagged:
+            self.next_set = dict(commit.snapshot)
+        if commit is not None:
+            m = commit.snapshot[regs.INTEG]
+        else:
+            m = self.next_set[regs.INTEG]
+        g = Group(start=e, length=length, m=m, tag=commit if tagged else None,
+                  dset=DetectorSet(self.next_set), trig=self.last_trig,
+                  azim=azim & 0xFFFF, power=[0] * length)
+        if tagged:
+            commit.group = g
+            g.flags |= regs.FLAG_COMMIT
+        if self.overrun_pending:
+            g.flags |= regs.FLAG_OVERRUN
+            self.overrun_pending = False
+        if no_trig:
+            g.flags |= regs.FLAG_NO_TRIG
+        self.groups.append(g)
+        self.group = g
+        self.sweep_open = True
+        self.pos = 0
+
+    def _drop_sweep(self, e):
+        self.drop = "sweep"
+        self.drop_pos = 0
+        self.drop_len = self.length.at(e)
+
+    def _bank_free(self, e):
+        busy = 0
+        for g in self.groups:
+            if g.discarded:
+                free = g.free_event
+            else:
+                free = g.release
+            if free is None:
+                busy += 1
+            elif order(free, e) > 0:
+                busy += 1
+        return busy < 2
+
+    def sample(self, i, q, tlast=False, trig=False, junk=None):
+        data = pack_iq(i, q, junk)
+        self.stim_lines.append("S 0 %d %d %012x" % (int(tlast), int(trig), data))
+        e = self._beat_event("sample")
+        if trig:
+            self._trigger()
+        power = i * i + q * q
+
+        if self.group is not None and self.sweep_open:
+            g = self.group
+            total = g.power[self.pos] + power
+            if total > POW_MAX:
+                total = POW_MAX
+                g.flags |= regs.FLAG_SATURATED
+            g.power[self.pos] = total
+            self.pos += 1
+            if tlast and self.pos < g.length:
+                g.flags |= regs.FLAG_SHORT
+                self._count(regs.CNT_LENGTH, e)
+                self._irq(regs.IRQ_LENGTH, e)
+                self._end_sweep(e)
+            elif self.pos == g.length:
+                if not tlast:
+                    self.drop = "long"
+                    self.long_count = 0
+                    self.long_group = g
+                self._end_sweep(e)
+        elif self.drop == "long":
+            self.long_count += 1
+            if tlast:
+                self._finish_long(e)
+                self.drop = None
+        elif self.drop == "sweep":
+            self.drop_pos += 1
+            if tlast or self.drop_pos >= self.drop_len:
+                self.drop = None
+        elif self.enable.at(e):
+            self._count(regs.CNT_PROTO, e)
+            self._irq(regs.IRQ_PROTO, e)
+
+    def _finish_long(self, e):
+        if self.long_count == 0:
+            return
+        g = self.long_group
+        if g.seq is not None:
+            raise SpecGap("LONG on the last sweep of a group")
+        g.flags |= regs.FLAG_LONG
+        self._count(regs.CNT_LENGTH, e)
+        self._irq(regs.IRQ_LENGTH, e)
+
+    def _end_sweep(self, e):
+        self.sweep_open = False
+        g = self.group
+        g.sweeps += 1
+        if g.sweeps == g.m:
+            self.group = None
+            self._complete(g, e)
+
+    # -------------------------------------------------------------------------
+    # Group completion and detection
+    # -------------------------------------------------------------------------
+    def _complete(self, g, e):
+        g.seq = len(self.completed) & 0xFFFF
+        g.complete = e
+        self._count(regs.CNT_GROUPS, e)
+        previous = self.completed[-1] if self.completed else None
+        self.completed.append(g)
+
+        det = self.det
+        det.join(e, READY_DELAY)
+        if previous is not None:
+            det.join(previous.end, (1, 1))
+        det.advance(*START_DELAY)
+        g.start_det = self._det_event("start %d" % g.seq)
+        body = 8 * (g.length - 1)
+        start_lo, start_hi = det.lo, det.hi
+        det.lo = start_lo + PROLOGUE[0] + body - SLOT
+        det.hi = start_hi + PROLOGUE[1] + body + DECISION_DELAY[1]
+        g.release = self._det_event("release %d" % g.seq)
+        det.lo = start_lo + PROLOGUE[0] + body + DECISION_DELAY[0]
+        g.end = self._det_event("end %d" % g.seq)
+
+        dset = g.dset
+        if g.tag is not None:
+            g.tag.copy = g.start_det
+            dset = DetectorSet(g.tag.snapshot)
+            self.active.add(g.start_det, dict(g.tag.snapshot))
+            self._irq(regs.IRQ_COMMIT_DONE, g.start_det)
+
+        cell_levels = [int(v) for v in levels(g.power)]
+        decisions = detect_sweep(cell_levels, dset)
+        hits = 0
+        hist = [0] * (regs.WIN_MAX + 1)
+        for r, (hit, x0, thr, depth) in enumerate(decisions):
+            first = int(r == 0)
+            last = int(r == g.length - 1)
+            self.dec_lines.append("%d %d %d %04x %04x %d %d %d" % (
+                g.seq, r, hit, x0, thr, depth, first, last))
+            hist[depth] += 1
+            if hit:
+                hits += 1
+                self.rpt_lines.append("D %d %d %d %d %04x %04x %d %04x" % (
+                    g.seq, r, dset.mode, depth, x0, thr, g.trig, g.azim))
+        self.rpt_lines.append("U %d %04x %d %d %d %04x" % (
+            g.seq, g.flags, hits, g.length, g.trig, g.azim))
+        g.decisions = decisions
+        g.hits = hits
+        g.hist = hist
+        self._count(regs.CNT_SWEEPS, g.end)
+        self._irq(regs.IRQ_SWEEP_DONE, g.end)
+
+    def _det_event(self, what):
+        e = self.det.event(what)
+        seen = self.last["apb"]
+        if seen is not None and before(e, seen):
+            raise Ambiguous("detector event %r modelled after %r" % (e, seen))
+        return e
+
+    # -------------------------------------------------------------------------
+    # Shared commands
+    # -------------------------------------------------------------------------
+    def barrier(self, label):
+        barrier(self.stim, self.apb)
+        self.in_run = False
+        self.stim_lines.append("B %s" % label)
+        self.apb_lines.append("B %s" % label)
+
+    def stim_wait(self, seq):
+        g = self._group_by_seq(seq)
+        self.in_run = False
+        self.stim.join(g.end, (1, 2))
+        self.stim_lines.append("D %d" % seq)
+
+    def apb_wait(self, seq):
+        g = self._group_by_seq(seq)
+        self.apb.join(g.end, (1, 2))
+        self.apb_lines.append("D %d" % seq)
+
+    def _group_by_seq(self, seq):
+        for g in self.completed:
+            if g.seq == seq:
+                return g
+        raise Ambiguous("wait for group %d that is not complete yet" % seq)
+
+    def end(self):
+        self.stim_lines.append("E")
+        self.apb_lines.append("E")
+
+    # -------------------------------------------------------------------------
+    # APB host
+    # -------------------------------------------------------------------------
+    def idle(self, cycles):
+        self.apb.advance(cycles, cycles + 1)
+        self.apb_lines.append("I %d" % cycles)
+
+    def write(self, addr, data, strb=0xF):
+        self.apb.advance(1, 2)
+        e = self._event(self.apb, "write %03x" % addr)
+        self.apb.advance(1, 1)
+        err = self._write(addr, data, strb, e)
+        if strb == 0xF:
+            self.apb_lines.append("W %03x %08x %d" % (addr, data & 0xFFFFFFFF, err))
+        else:
+            self.apb_lines.append("X %03x %08x %x %d" % (addr, data & 0xFFFFFFFF, strb, err))
+        return err
+
+    def _write(self, addr, data, strb, e):
+        if addr not in regs.MAPPED or addr in regs.READ_ONLY or strb != 0xF:
+            return 1
+        if addr in regs.SHADOW:
+            if self.pending_at(e) is not None:
+                return 1
+            legal, value = regs.write_check(addr, data)
+            if not legal:
+                return 1
+            self.shadow[addr] = value
+            return 0
+        legal, value = regs.write_check(addr, data)
+        if not legal:
+            return 1
+        if addr == regs.SWEEP_LEN:
+            self.length.add(e, value)
+        elif addr == regs.IRQ_ENABLE:
+            self.irq_enable.add(e, value)
+        elif addr == regs.IRQ_STATUS:
+            self.irq_clears.append((value, e))
+        elif addr == regs.CTRL:
+            self._write_ctrl(value, e)
+        return 0
+
+    def _write_ctrl(self, value, e):
+        enable = value & 1
+        if self.enable.at(e) and not enable:
+            self._discard(e)
+        self.enable.add(e, enable)
+        self.hold.add(e, (value >> 2) & 1)
+        if not value & 2 or self.pending_at(e) is not None:
+            return
+        if self._idle_at(e):
+            snapshot = dict(self.shadow)
+            c = Commit(e, snapshot, None)
+            c.copy = e
+            self.commits.append(c)
+            self.next_set = dict(snapshot)
+            self.active.add(e, dict(snapshot))
+            self._irq(regs.IRQ_COMMIT_DONE, e)
+        else:
+            self.commits.append(Commit(e, dict(self.shadow), dict(self.next_set)))
+
+    def _idle_at(self, e):
+        if self.group is not None:
+            order(self.group.start, e)
+            return False
+        for g in self.groups:
+            if g.discarded:
+                continue
+            if order(g.end, e) > 0:
+                return False
+        return True
+
+    def _discard(self, e):
+        g = self.group
+        if g is None:
+            return
+        order(g.start, e)
+        g.discarded = True
+        g.free_event = e
+        self.group = None
+        if self.sweep_open:
+            self.sweep_open = False
+            self.drop = "sweep"
+            self.drop_pos = self.pos
+            self.drop_len = g.length
+        if g.tag is not None:
+            g.tag.group = None
+            self.next_set = dict(g.tag.previous)
+        if g.flags & regs.FLAG_OVERRUN:
+            raise SpecGap("discarded group carried OVERRUN")
+
+    def poll_commit_done(self):
+        self.apb.advance(1, 2)
+        if self.commits:
+            last = self.commits[-1]
+            if last.copy is None:
+                raise Ambiguous("poll on a commit whose group is not complete")
+            self.apb.join(last.copy, (2, 4))
+        e = self._event(self.apb, "poll commit")
+        self.apb.advance(1, 1)
+        self.apb_lines.append("P %03x %08x %08x" % (regs.CTRL, 2, 0))
+        return e
+
+    def poll_idle(self):
+        if self.group is not None:
+            raise Ambiguous("idle poll while a group is open")
+        self.apb.advance(1, 2)
+        live = [g for g in self.groups if not g.discarded]
+        if live:
+            self.apb.join(live[-1].end, (2, 4))
+        self._event(self.apb, "poll idle")
+        self.apb.advance(1, 1)
+        self.apb_lines.append("P %03x %08x %08x" % (regs.STATUS, 0x1F, 0))
+
+    def read(self, addr, mask=0xFFFFFFFF):
+        self.apb.advance(1, 2)
+        e = self._event(self.apb, "read %03x" % addr)
+        self.apb.advance(1, 1)
+        if addr not in regs.MAPPED:
+            self.apb_lines.append("R %03x %08x %08x 1" % (addr, 0, 0))
+            return None
+        value, known = self._read(addr, e)
+        mask &= known
+        self.apb_lines.append("R %03x %08x %08x 0" % (addr, value & mask, mask))
+        return value
+
+    def _count_at(self, addr, e):
+        return sum(1 for source in self.counts[addr] if order(source, e) < 0)
+
+    def _readable_copy(self, e):
+        copy = None
+        for g in self.completed:
+            if order(g.end, e) > 0:
+                break
+            if not self.hold.at(g.end):
+                copy = g
+        return copy
+
+    def _irq_status(self, e):
+        status = 0
+        for bit in range(regs.IRQ_MASK.bit_length()):
+            cleared = None
+            for mask, c in self.irq_clears:
+                if mask >> bit & 1 and order(c, e) < 0:
+                    cleared = c
+            for bits, source in self.irq_events:
+                if not bits >> bit & 1:
+                    continue
+                if order(source, e) > 0:
+                    continue
+                if cleared is None or order(source, cleared) >= 0:
+                    status |= 1 << bit
+        return status
+
+    def _read(self, addr, e):
+        full = 0xFFFFFFFF
+        if addr == regs.ID:
+            return regs.ID_VALUE, full
+        if addr == regs.CTRL:
+            pending = self.pending_at(e) is not None
+            return self.enable.at(e) | int(pending) << 1 | self.hold.at(e) << 2, full
+        if addr == regs.STATUS:
+            return self._status(e)
+        if addr in regs.SHADOW:
+            return self.shadow[addr], full
+        if addr == regs.SWEEP_LEN:
+            return self.length.at(e), full
+        if addr == regs.ACT_CFG:
+            return self.active.at(e)[regs.DET_CFG], full
+        if addr == regs.ACT_INTEG:
+            m = 1
+            for c in self.commits:
+                if order(c.request, e) < 0:
+                    m = c.snapshot[regs.INTEG]
+            return m, full
+        if addr == regs.IRQ_ENABLE:
+            return self.irq_enable.at(e), full
+        if addr == regs.IRQ_STATUS:
+            known = full
+            if self.backpressure:
+                known &= ~(regs.IRQ_OVERFLOW | regs.IRQ_SUM_LOST)
+            return self._irq_status(e), known
+        if addr in regs.COUNTERS:
+            if self.backpressure and addr in (regs.CNT_RPT_DROP, regs.CNT_SUM_LOST):
+                return 0, 0
+            return self._count_at(addr, e) & full, full
+        copy = self._readable_copy(e)
+        if addr in regs.HISTS:
+            b = (addr - regs.HIST) // 4
+            return (copy.hist[b] if copy else 0), full
+        if addr in regs.SUMMARY:
+            if copy is None:
+                return 0, full
+            if addr == regs.SUM_SEQ:
+                return copy.seq, full
+            if addr in (regs.SUM_TIME_LO, regs.SUM_TIME_HI):
+                return 0, (full if copy.trig < 0 else 0)
+            if addr == regs.SUM_AZIM:
+                return copy.azim, full
+            if addr == regs.SUM_CELLS:
+                return copy.length, full
+            if addr == regs.SUM_DETS:
+                return copy.hits, full
+            if addr == regs.SUM_DROPS:
+                return 0, (0 if self.backpressure else full)
+            if addr == regs.SUM_FLAGS:
+                known = full & ~regs.FLAG_OVERFLOW if self.backpressure else full
+                return copy.flags, known
+        raise KeyError(addr)
+
+    def _status(self, e):
+        value = 0
+        known = 0xFFFFFFFF
+        in_flight = False
+        busy = False
+        for g in self.groups:
+            if order(g.start, e) > 0:
+                continue
+            free = g.free_event if g.discarded else g.release
+            if free is None or order(free, e) > 0:
+                in_flight = True
+            if g.start_det is not None and order(g.start_det, e) < 0 \
+                    and order(g.end, e) > 0:
+                busy = True
+        if in_flight:
+            known &= ~0xF
+        value |= int(busy) << 4
+        commit = self.pending_at(e)
+        if commit is not None:
+            tagged = commit.group is not None and order(commit.group.start, e) < 0
+            value |= 1 << (6 if tagged else 5)
+        value |= self.hold.at(e) << 7
+        return value, known

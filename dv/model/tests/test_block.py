@@ -1,0 +1,187 @@
+# =============================================================================
+# test_block.py : trigger, commit, error and merge rules of the block model
+# =============================================================================
+import pytest
+
+from pkmodel import regs
+from pkmodel.block import Block
+from pkmodel.case import Case
+from pkmodel.report import ReportQueues
+
+
+def send(block, length, azim=0, trig=None, power=100, tlast=True, count=None):
+    block.gap(4)
+    block.header(azim, trig=(trig == "beat"))
+    count = length if count is None else count
+    for k in range(count):
+        block.sample(power, 0, tlast=tlast and k == count - 1)
+
+
+def enabled_block(length=64):
+    b = Block()
+    b.write(regs.SWEEP_LEN, length)
+    b.write(regs.CTRL, 1)
+    b.barrier("go")
+    return b
+
+
+def summary(block, seq):
+    for line in block.rpt_lines:
+        f = line.split()
+        if f[0] == "U" and int(f[1]) == seq:
+            return {"flags": int(f[2], 16), "dets": int(f[3]), "cells": int(f[4]),
+                    "trig": int(f[5]), "azim": int(f[6], 16)}
+    raise KeyError(seq)
+
+
+def test_trigger_rule():
+    b = enabled_block()
+    send(b, 64)                      # no trigger since reset
+    b.trig_pulse()
+    b.trig_pulse()
+    send(b, 64)                      # takes the second pulse
+    b.trig_pulse()
+    b.stim_wait(0)
+    send(b, 64, trig="beat")         # the beat's own trigger wins
+    b.stim_wait(1)
+    send(b, 64)                      # nothing new since the last header
+    s = [summary(b, k) for k in range(4)]
+    assert s[0]["trig"] == -1 and s[0]["flags"] & regs.FLAG_NO_TRIG
+    assert s[1]["trig"] == 1 and not s[1]["flags"] & regs.FLAG_NO_TRIG
+    assert s[2]["trig"] == 3 and not s[2]["flags"] & regs.FLAG_NO_TRIG
+    assert s[3]["trig"] == 3 and s[3]["flags"] & regs.FLAG_NO_TRIG
+    b.barrier("end")
+    b.apb_wait(3)
+    b.read(regs.CNT_PROTO)
+    assert b.apb_lines[-1].split()[2] == "00000002"
+
+
+def test_disabled_sweep_consumes_trigger():
+    b = Block()
+    b.write(regs.SWEEP_LEN, 64)
+    b.barrier("a")
+    b.trig_pulse()
+    send(b, 64)                      # dropped, ENABLE clear
+    b.barrier("b")
+    b.write(regs.CTRL, 1)
+    b.barrier("c")
+    send(b, 64)
+    assert summary(b, 0)["flags"] & regs.FLAG_NO_TRIG
+    assert len(b.completed) == 1
+
+
+def test_commit_rule_new_set_for_groups_started_after():
+    c = Case("t", 1)
+    c.configure(regs.CA, n=16, p=8, g=2, m=1, length=64)
+    c.sync()
+    model = c.model
+    send(model, 64, azim=1)          # group 0, old set
+    c.sync()
+    model.trig_pulse()
+    model.gap(4)
+    model.header(2)                  # group 1 opens
+    c.sync()
+    # commit while group 1 integrates: pending, group 1 keeps the old M
+    c.configure(regs.OS, n=8, p=4, kos=6, g=0, m=2, poll=False)
+    c.sync()
+    assert model.write(regs.DET_CFG, regs.det_cfg(regs.CA, 0, 2, 16, 8, 12)) == 1
+    for k in range(64):
+        model.sample(100, 0, tlast=(k == 63))
+    model.stim_wait(0)
+    send(model, 64, azim=3)          # group 2 sweep 1, tagged, M = 2
+    send(model, 64, azim=4)
+    assert len(model.completed) == 3
+    g0, g1, g2 = model.completed
+    assert g1.m == 1 and g1.dset.mode == regs.CA and not g1.flags & regs.FLAG_COMMIT
+    assert g2.m == 2 and g2.flags & regs.FLAG_COMMIT
+    assert model.active.entries[-1][1][regs.DET_CFG] == regs.det_cfg(regs.OS, 0, 0, 8, 4, 6)
+    assert summary(model, 2)["azim"] == 3
+
+
+def test_commit_at_once_when_idle():
+    c = Case("t", 1)
+    c.configure(regs.OS, n=8, p=4, kos=6, g=0, m=1, length=64)
+    assert c.model.commits[-1].copy is c.model.commits[-1].request
+    c.model.read(regs.ACT_CFG)
+    assert int(c.model.apb_lines[-1].split()[2], 16) == regs.det_cfg(regs.OS, 0, 0, 8, 4, 6)
+
+
+def test_length_errors():
+    b = enabled_block()
+    b.write(regs.INTEG, 2)
+    b.write(regs.CTRL, 3)
+    b.barrier("x")
+    b.trig_pulse()
+    send(b, 64, count=10)            # tlast early: SHORT
+    b.trig_pulse()
+    send(b, 64, tlast=False)         # runs to L: group done
+    assert summary(b, 0)["flags"] & regs.FLAG_SHORT
+    b.trig_pulse()
+    b.header(5)
+    for k in range(3):
+        b.sample(7, 7)               # header while open: SHORT
+    b.trig_pulse()
+    b.header(6)
+    for k in range(64):
+        b.sample(7, 7, tlast=(k == 63))
+    assert summary(b, 1)["flags"] & regs.FLAG_SHORT
+    b.sample(1, 1, tlast=True)       # after the group: no open sweep
+    b.barrier("y")
+    b.apb_wait(1)
+    b.read(regs.CNT_LENGTH)
+    b.read(regs.CNT_PROTO)
+    assert b.apb_lines[-2].split()[2] == "00000002"
+    assert b.apb_lines[-1].split()[2] == "00000001"
+
+
+def test_merge_rule():
+    q = ReportQueues(fifo_depth=2, summary_depth=2)
+    assert q.push_detection({"seq": 0, "range": 1})
+    assert q.push_detection({"seq": 0, "range": 2})
+    assert not q.push_detection({"seq": 0, "range": 3})
+    q.push_summary({"seq": 0, "flags": regs.FLAG_SHORT})
+    q.push_summary({"seq": 1, "flags": 0})
+    q.push_summary({"seq": 2, "flags": regs.FLAG_NO_TRIG, "lost": 0})
+    q.push_summary({"seq": 3, "flags": regs.FLAG_LONG, "lost": 0})
+    out = []
+    while True:
+        r = q.pop()
+        if r is None:
+            break
+        out.append(r)
+    assert [r["type"] for r in out] == ["D", "D", "U", "U"]
+    s0, s1 = out[2], out[3]
+    assert s0["seq"] == 0 and s0["dropped"] == 1 and s0["flags"] & regs.FLAG_OVERFLOW
+    assert s1["seq"] == 1 and s1["lost"] == 2
+    assert s1["flags"] == regs.FLAG_MERGED | regs.FLAG_NO_TRIG | regs.FLAG_LONG
+    assert q.lost_total == 2
+
+
+def test_summary_before_later_detection():
+    q = ReportQueues()
+    q.push_detection({"seq": 0, "range": 4})
+    q.push_summary({"seq": 0, "flags": 0})
+    q.push_detection({"seq": 1, "range": 2})
+    assert q.pop()["type"] == "D"
+    assert q.pop()["type"] == "U"
+    assert q.pop()["seq"] == 1
+
+
+def test_refused_writes():
+    b = Block()
+    assert b.write(regs.DET_CFG, regs.det_cfg(regs.CA, 0, 2, 16, 7, 12)) == 1
+    assert b.write(regs.DET_CFG, regs.det_cfg(regs.CA, 0, 2, 16, 13, 12)) == 1
+    assert b.write(regs.DET_CFG, regs.det_cfg(regs.CA, 0, 5, 16, 8, 12)) == 1
+    assert b.write(regs.DET_CFG, regs.det_cfg(regs.CA, 0, 2, 18, 9, 17)) == 0
+    assert b.write(regs.DET_CFG, regs.det_cfg(7, 0, 2, 16, 8, 12)) == 1
+    assert b.write(regs.DET_CFG, regs.det_cfg(regs.CA, 0, 2, 50, 25, 30)) == 1
+    assert b.write(regs.DET_CFG, regs.det_cfg(regs.CA, 0, 2, 15, 8, 12)) == 1
+    assert b.write(regs.INTEG, 0) == 1
+    assert b.write(regs.INTEG, 17) == 1
+    assert b.write(regs.SWEEP_LEN, 63) == 1
+    assert b.write(regs.SWEEP_LEN, 4097) == 1
+    assert b.write(regs.ID, 0) == 1
+    assert b.write(0x038, 0) == 1
+    assert b.write(regs.OFF_CA_FULL, 5, strb=0x3) == 1
+    assert b.shadow[regs.OFF_CA_FULL] == 0
+    assert b.shadow[regs.DET_CFG] == regs.det_cfg(regs.CA, 0, 2, 18, 9, 17)

@@ -1,0 +1,132 @@
+# =============================================================================
+# test_detector.py : hand-checked window, censoring and threshold cases
+# =============================================================================
+import pytest
+
+from pkmodel import regs
+from pkmodel.arith import mean
+from pkmodel.detector import DetectorSet, detect_sweep
+
+
+def make_set(mode, n=8, p=4, kos=6, g=0, direction=regs.FORWARD, scalars=None,
+             cen=None, thr=None, cen_edge=None, thr_edge=None):
+    shadow = regs.reset_shadow()
+    shadow[regs.DET_CFG] = regs.det_cfg(mode, direction, g, n, p, kos)
+    shadow.update(scalars or {})
+    for k, v in (cen or {}).items():
+        shadow[regs.cen_full(k)] = v
+    for d, v in (thr or {}).items():
+        shadow[regs.thr_full(d)] = v
+    for k, v in (cen_edge or {}).items():
+        shadow[regs.cen_edge(k)] = v
+    for d, v in (thr_edge or {}).items():
+        shadow[regs.thr_edge(d)] = v
+    return DetectorSet(shadow)
+
+
+@pytest.mark.parametrize("mode", [regs.ACOSD, regs.ACCAD])
+@pytest.mark.parametrize("direction", [regs.FORWARD, regs.BACKWARD])
+def test_equal_samples_censor_nothing(mode, direction):
+    dset = make_set(mode, n=16, p=8, g=1, direction=direction,
+                    cen={k: 0 for k in range(1, 16)}, thr={d: 4096 for d in range(1, 17)},
+                    cen_edge={k: 0 for k in range(1, 8)}, thr_edge={d: 4096 for d in range(1, 9)})
+    out = detect_sweep([20000] * 64, dset)
+    for r, (hit, x0, thr, depth) in enumerate(out):
+        full = 9 <= r <= 54
+        assert depth == (16 if full else 8)
+        assert hit == 0
+
+
+def test_edge_rows_and_window_sizes():
+    dset = make_set(regs.CA, n=8, p=4, g=1, scalars={regs.OFF_CA_FULL: 100,
+                                                      regs.OFF_CA_FULL + regs.EDGE_DELTA: 7})
+    levels = list(range(1000, 1064))
+    out = detect_sweep(levels, dset)
+    # r = 0: lagging cells 2..5 only
+    assert out[0][3] == 4
+    assert out[0][2] == mean(sum(levels[2:6]), 4) + 7
+    # r = 5: leading 0..3 and lagging 7..10
+    assert out[5][3] == 8
+    assert out[5][2] == mean(sum(levels[0:4]) + sum(levels[7:11]), 8) + 100
+    # r = 63: leading 58..61 only
+    assert out[63][2] == mean(sum(levels[58:62]), 4) + 7
+
+
+def test_go_so_and_os():
+    levels = [1000] * 20 + [5000] * 20 + [1000] * 24
+    go = detect_sweep(levels, make_set(regs.GO, n=8, kos=6, g=0))
+    so = detect_sweep(levels, make_set(regs.SO, n=8, kos=6, g=0))
+    os_ = detect_sweep(levels, make_set(regs.OS, n=8, kos=6, g=0))
+    # CUT 20: leading 16..19 at 1000, lagging 21..24 at 5000
+    assert go[20][2] == 5000
+    assert so[20][2] == 1000
+    assert os_[20][2] == 5000     # X(6) of four 1000 and four 5000
+    # edge: OS rank ceil(6/2) = 3 of the lagging subwindow
+    assert os_[0][2] == 1000
+
+
+def test_acosd_forward_and_backward():
+    # full window of 8: six at 1000, one at 3000, one at 9000
+    window_lead = [1000, 1000, 1000, 3000]
+    window_lag = [1000, 1000, 1000, 9000]
+    levels = [1000] * 4 + window_lead + [1234] + window_lag + [1000] * 51
+    cen = {k: 512 for k in range(1, 8)}
+    thr = {d: 8192 for d in range(1, 9)}
+    fwd = detect_sweep(levels, make_set(regs.ACOSD, n=8, p=4, g=0, cen=cen, thr=thr))
+    bwd = detect_sweep(levels, make_set(regs.ACOSD, n=8, p=4, g=0, cen=cen, thr=thr,
+                                        direction=regs.BACKWARD))
+    # ranked: 1000 x6, 3000, 9000. t_4, t_5 clear, t_6 set, t_7 set
+    assert fwd[8][3] == 6
+    assert bwd[8][3] == 6
+    assert fwd[8][2] == 1000
+    # a ramp where forward and backward differ: t_4 set, t_5 clear
+    levels2 = [1000] * 4 + [1000, 1000, 1000, 2000] + [1234] + [2100, 9000, 9100, 1000] + [1000] * 51
+    # ranked 1000 x4, 2000, 2100, 9000, 9100: t_4 set, t_5 clear, t_6 set, t_7 clear
+    fwd2 = detect_sweep(levels2, make_set(regs.ACOSD, n=8, p=4, g=0, cen=cen, thr=thr))
+    bwd2 = detect_sweep(levels2, make_set(regs.ACOSD, n=8, p=4, g=0, cen=cen, thr=thr,
+                                          direction=regs.BACKWARD))
+    assert fwd2[8][3] == 4
+    assert bwd2[8][3] == 8
+
+
+def test_accad_threshold_arithmetic():
+    levels = [1000, 1010, 990, 1005] * 16
+    dset = make_set(regs.ACCAD, n=8, p=4, g=0, cen={k: 1 << 30 for k in range(1, 8)},
+                    thr={d: 2 * 4096 for d in range(1, 9)})
+    out = detect_sweep(levels, dset)
+    r = 10
+    window = sorted(levels[6:10] + levels[11:15])
+    s1 = sum(window)
+    s2 = sum(x * x for x in window)
+    import math
+    expect = mean(s1 + ((2 * 4096 * math.isqrt(8 * s2 - s1 * s1) + 2048) >> 12), 8)
+    assert out[r][3] == 8
+    assert out[r][2] == expect
+
+
+def test_excision_wholly_excised_subwindow():
+    # C0 = 1.0, gamma_D = 0.5, N = 8, G = 0
+    dset = make_set(regs.EXC, n=8, g=0, scalars={
+        regs.EXC_C0_FULL: 1024, regs.EXC_GAM_FULL: 512,
+        regs.EXC_C0_FULL + regs.EDGE_DELTA: 1024, regs.EXC_GAM_FULL + regs.EDGE_DELTA: 512})
+    levels = [10000] * 30 + [20000] * 4 + [10000] * 30
+    out = detect_sweep(levels, dset)
+    # first CUT: no excision, lagging 1..4 kept
+    assert out[0][3] == 4 and out[0][2] == 10000 + 512
+    # CUT 29: lagging 30..33 are all 20000 > 10000 + 1024, wholly excised
+    assert out[29][3] == 4
+    assert out[29][2] == out[28][2]
+    # CUT 30: excision disabled, every cell kept
+    assert out[30][3] == 8
+
+
+def test_sweep_end_cells_use_complete_subwindow_only():
+    # a low cell planted in the incomplete leading subwindow must not matter
+    base = [30000] * 64
+    planted = list(base)
+    planted[1] = 100
+    dset = make_set(regs.OS, n=8, kos=4, g=0)
+    a = detect_sweep(base, dset)
+    b = detect_sweep(planted, dset)
+    # CUT 3: leading needs cells -1..2 so only lagging 4..7 is in use
+    assert a[3] == b[3]
