@@ -92,6 +92,7 @@ module pk_win #(
   wire win_in_idle = (win_state_q == WIN_IDLE);
   wire win_in_prologue = (win_state_q == WIN_PROLOGUE);
   wire win_in_slots = (win_state_q == WIN_SLOTS);
+  // The active configuration is valid from the cycle after the take.
   wire win_config_cycle = win_in_prologue && (win_tick_q == {{(TICK_W - 1) {1'b0}}, 1'b1});
 
   assign win_take = win_in_idle && ing_desc_valid && !rpt_busy;
@@ -112,13 +113,13 @@ module pk_win #(
   wire [POS_W-1:0] win_k_pos = {{(POS_W - PK_N_W + 1) {1'b0}}, csr_n[PK_N_W-1:1]};
   wire [POS_W-1:0] win_g_pos = {{(POS_W - PK_G_W) {1'b0}}, csr_g};
 
-  wire slot_lag_ins = (win_lag_pos_q < win_len_pos);
-  wire slot_lag_rem = (win_cut_pos_q != {POS_W{1'b0}}) && (win_lag_old_pos_q < win_len_pos);
-  wire slot_lead_ins = !win_lead_pos_q[POS_W-1];
-  wire slot_lead_use = !win_lead_top_pos_q[POS_W-1];
-  wire slot_lead_rem = slot_lead_use && (win_lead_top_pos_q != {POS_W{1'b0}});
-  wire slot_first = (win_cut_pos_q == {POS_W{1'b0}});
-  wire slot_last = (win_cut_pos_q == {1'b0, win_last_q});
+  wire win_slot_lag_ins = (win_lag_pos_q < win_len_pos);
+  wire win_slot_lag_rem = (win_cut_pos_q != {POS_W{1'b0}}) && (win_lag_old_pos_q < win_len_pos);
+  wire win_slot_lead_ins = !win_lead_pos_q[POS_W-1];
+  wire win_slot_lead_use = !win_lead_top_pos_q[POS_W-1];
+  wire win_slot_lead_rem = win_slot_lead_use && (win_lead_top_pos_q != {POS_W{1'b0}});
+  wire win_slot_first = (win_cut_pos_q == {POS_W{1'b0}});
+  wire win_slot_last = (win_cut_pos_q == {1'b0, win_last_q});
 
   wire win_advance = win_in_slots && (win_phase_q == PHASE_ADVANCE);
 
@@ -158,7 +159,7 @@ module pk_win #(
       win_last_q  <= {PK_LEN_W{1'b0}};
       win_release <= 1'b0;
     end else begin
-      win_release <= win_in_slots && (win_phase_q == PHASE_RELEASE) && slot_last;
+      win_release <= win_in_slots && (win_phase_q == PHASE_RELEASE) && win_slot_last;
 
       case (win_state_q)
         WIN_IDLE: begin
@@ -180,7 +181,7 @@ module pk_win #(
 
         WIN_SLOTS: begin
           win_phase_q <= win_phase_q + 1'b1;
-          if (win_advance && slot_last) begin
+          if (win_advance && win_slot_last) begin
             win_state_q <= WIN_DRAIN;
           end
         end
@@ -245,11 +246,11 @@ module pk_win #(
       win_read_c = 1'b1;
     end else if (win_in_slots && (win_phase_q == PHASE_LAG)) begin
       win_kind_c = TAG_LAG;
-      win_read_c = slot_lag_ins;
+      win_read_c = win_slot_lag_ins;
       win_pos_c  = win_lag_pos_q[PK_RNG_W-1:0];
     end else if (win_in_slots && (win_phase_q == PHASE_LEAD)) begin
       win_kind_c = TAG_LEAD;
-      win_read_c = slot_lead_ins;
+      win_read_c = win_slot_lead_ins;
       win_pos_c  = win_lead_pos_q[PK_RNG_W-1:0];
     end
   end
@@ -325,12 +326,12 @@ module pk_win #(
       win_last_hold      <= 1'b0;
       win_cut_range_hold <= {PK_RNG_W{1'b0}};
     end else if (win_advance) begin
-      win_lag_rem_hold   <= slot_lag_rem;
-      win_lead_rem_hold  <= slot_lead_rem;
-      win_lead_use_hold  <= slot_lead_use;
-      win_lag_use_hold   <= slot_lag_ins;
-      win_first_hold     <= slot_first;
-      win_last_hold      <= slot_last;
+      win_lag_rem_hold   <= win_slot_lag_rem;
+      win_lead_rem_hold  <= win_slot_lead_rem;
+      win_lead_use_hold  <= win_slot_lead_use;
+      win_lag_use_hold   <= win_slot_lag_ins;
+      win_first_hold     <= win_slot_first;
+      win_last_hold      <= win_slot_last;
       win_cut_range_hold <= win_cut_pos_q[PK_RNG_W-1:0];
     end
   end
