@@ -4,8 +4,7 @@
 from . import regs
 from .arith import POW_MAX, levels
 from .detector import DetectorSet, detect_sweep
-from .timing import (DECISION_DELAY, PROLOGUE, READY_DELAY, SLOT, START_DELAY,
-                     Ambiguous, Event, Thread, barrier, before, order)
+from .timing import P, SLOT, Ambiguous, Thread, barrier, before, order
 
 
 class SpecGap(Exception):
@@ -148,14 +147,11 @@ class Block:
     # -------------------------------------------------------------------------
     def _beat_event(self, what):
         if self.in_run:
-            self.stim.advance(1, 2)
-            e = self._event(self.stim, what)
-            self.stim.advance(1, 1)
+            self.stim.advance(1)
         else:
-            lo, hi = self.stim.lo, self.stim.hi
-            self.stim.hi = hi + 1
-            e = self._event(self.stim, what)
-            self.stim.lo, self.stim.hi = lo + 1, hi + 2
+            self.stim.advance(P["slip"])
+        e = self._event(self.stim, what)
+        self.stim.advance(1)
         self.in_run = True
         return e
 
@@ -169,7 +165,7 @@ class Block:
     def trig_pulse(self):
         self.in_run = False
         self._event(self.stim, "trig")
-        self.stim.advance(1, 1)
+        self.stim.advance(1)
         self._trigger()
         self.stim_lines.append("T")
 
@@ -177,7 +173,7 @@ class Block:
         if cycles <= 0:
             return
         self.in_run = False
-        self.stim.advance(cycles, cycles)
+        self.stim.advance(cycles)
         self.stim_lines.append("G %d" % cycles)
 
     def header(self, azim, trig=False, junk=0):
@@ -223,14 +219,14 @@ class Block:
 
         # group start
         length = self.length.at(e)
-        commit = self.pending_at(e)
-        tagged = commit is not None and commit.group is None
+        commit = None
+        for c in self.commits:
+            if c.copy is not c.request and c.group is None and order(c.request, e) < 0:
+                commit = c
+        tagged = commit is not None
         if tagged:
             self.next_set = dict(commit.snapshot)
-        if commit is not None:
-            m = commit.snapshot[regs.INTEG]
-        else:
-            m = self.next_set[regs.INTEG]
+        m = self.next_set[regs.INTEG]
         g = Group(start=e, length=length, m=m, tag=commit if tagged else None,
                   dset=DetectorSet(self.next_set), trig=self.last_trig,
                   azim=azim & 0xFFFF, power=[0] * length)
@@ -334,17 +330,16 @@ class Block:
         self.completed.append(g)
 
         det = self.det
-        det.join(e, READY_DELAY)
+        det.join(e, P["ready"])
         if previous is not None:
-            det.join(previous.end, (1, 1))
-        det.advance(*START_DELAY)
+            det.join(previous.end, 1)
+        det.advance(P["start"])
         g.start_det = self._det_event("start %d" % g.seq)
-        body = 8 * (g.length - 1)
-        start_lo, start_hi = det.lo, det.hi
-        det.lo = start_lo + PROLOGUE[0] + body - SLOT
-        det.hi = start_hi + PROLOGUE[1] + body + DECISION_DELAY[1]
-        g.release = self._det_event("release %d" % g.seq)
-        det.lo = start_lo + PROLOGUE[0] + body + DECISION_DELAY[0]
+        last_slot = det.t + P["prologue"] + SLOT * (g.length - 1)
+        end = last_slot + P["decision"]
+        release = last_slot - SLOT + P["release"] * (end - last_slot + SLOT)
+        g.release = self._det_event("release %d" % g.seq, release)
+        det.t = end
         g.end = self._det_event("end %d" % g.seq)
 
         dset = g.dset
@@ -376,8 +371,8 @@ class Block:
         self._count(regs.CNT_SWEEPS, g.end)
         self._irq(regs.IRQ_SWEEP_DONE, g.end)
 
-    def _det_event(self, what):
-        e = self.det.event(what)
+    def _det_event(self, what, t=None):
+        e = self.det.event(what, t)
         seen = self.last["apb"]
         if seen is not None and before(e, seen):
             raise Ambiguous("detector event %r modelled after %r" % (e, seen))
@@ -395,12 +390,12 @@ class Block:
     def stim_wait(self, seq):
         g = self._group_by_seq(seq)
         self.in_run = False
-        self.stim.join(g.end, (1, 2))
+        self.stim.join(g.end, 2)
         self.stim_lines.append("D %d" % seq)
 
     def apb_wait(self, seq):
         g = self._group_by_seq(seq)
-        self.apb.join(g.end, (1, 2))
+        self.apb.join(g.end, 2)
         self.apb_lines.append("D %d" % seq)
 
     def _group_by_seq(self, seq):
@@ -417,13 +412,13 @@ class Block:
     # APB host
     # -------------------------------------------------------------------------
     def idle(self, cycles):
-        self.apb.advance(cycles, cycles + 1)
+        self.apb.advance(cycles)
         self.apb_lines.append("I %d" % cycles)
 
     def write(self, addr, data, strb=0xF):
-        self.apb.advance(1, 2)
+        self.apb.advance(P["access"] - 1)
         e = self._event(self.apb, "write %03x" % addr)
-        self.apb.advance(1, 1)
+        self.apb.advance(1)
         err = self._write(addr, data, strb, e)
         if strb == 0xF:
             self.apb_lines.append("W %03x %08x %d" % (addr, data & 0xFFFFFFFF, err))
@@ -505,32 +500,32 @@ class Block:
             raise SpecGap("discarded group carried OVERRUN")
 
     def poll_commit_done(self):
-        self.apb.advance(1, 2)
+        self.apb.advance(P["access"] - 1)
         if self.commits:
             last = self.commits[-1]
             if last.copy is None:
                 raise Ambiguous("poll on a commit whose group is not complete")
-            self.apb.join(last.copy, (2, 4))
+            self.apb.join(last.copy, 3)
         e = self._event(self.apb, "poll commit")
-        self.apb.advance(1, 1)
+        self.apb.advance(1)
         self.apb_lines.append("P %03x %08x %08x" % (regs.CTRL, 2, 0))
         return e
 
     def poll_idle(self):
         if self.group is not None:
             raise Ambiguous("idle poll while a group is open")
-        self.apb.advance(1, 2)
+        self.apb.advance(P["access"] - 1)
         live = [g for g in self.groups if not g.discarded]
         if live:
-            self.apb.join(live[-1].end, (2, 4))
+            self.apb.join(live[-1].end, 3)
         self._event(self.apb, "poll idle")
-        self.apb.advance(1, 1)
+        self.apb.advance(1)
         self.apb_lines.append("P %03x %08x %08x" % (regs.STATUS, 0x1F, 0))
 
     def read(self, addr, mask=0xFFFFFFFF):
-        self.apb.advance(1, 2)
+        self.apb.advance(P["access"] - 1)
         e = self._event(self.apb, "read %03x" % addr)
-        self.apb.advance(1, 1)
+        self.apb.advance(1)
         if addr not in regs.MAPPED:
             self.apb_lines.append("R %03x %08x %08x 1" % (addr, 0, 0))
             return None

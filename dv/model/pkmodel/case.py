@@ -8,6 +8,7 @@ import numpy as np
 from . import regs, stimulus
 from .block import Block
 
+NOISE = 2.0e6
 CTRL_ENABLE = 1
 CTRL_COMMIT = 2
 CTRL_HOLD = 4
@@ -58,7 +59,7 @@ class Case:
 
     def configure(self, mode=regs.CA, n=48, p=None, kos=None, g=2,
                   direction=regs.FORWARD, m=None, scalars=None, tables=None,
-                  length=None, commit=True, poll=True):
+                  length=None, commit=True, poll=True, settle=False):
         """Write a shadow set (and SWEEP_LEN), then request a commit."""
         model = self.model
         if poll:
@@ -73,6 +74,8 @@ class Case:
             assert model.write(addr, value) == 0
         if length is not None:
             assert model.write(regs.SWEEP_LEN, length) == 0
+        if settle:
+            model.poll_idle()
         if commit:
             self.ctrl(enable=1, commit=True)
 
@@ -105,10 +108,32 @@ class Case:
                                      for c, p, s in targets])
         return stimulus.quantize(z)
 
-    def group(self, sweeps, azim=0, gap=20, **kw):
-        """Send a list of (i, q) sweeps as consecutive sweeps."""
+    def group(self, sweeps, azim=0, gap=20, throttle=True, **kw):
+        """Send a list of (i, q) sweeps as one group.
+
+        With throttle set, the driver first waits for the last decision of
+        the group two before, so that a bank is always free.
+        """
+        seq = len(self.model.completed)
+        if throttle and seq >= 2 and self.model.group is None:
+            self.model.stim_wait(seq - 2)
         for k, (i, q) in enumerate(sweeps):
             self.sweep(i, q, azim=azim + k, lead_gap=gap, **kw)
+
+    def scene(self, length, kind="gaussian", power=NOISE, shape=None,
+              targets=(), edge=None, swerling=0):
+        """Noise or clutter plus targets given as (cell, SNR in dB)."""
+        return self.noise_sweep(length, power, kind, shape,
+                                [(cell, power * stimulus.db(snr), swerling)
+                                 for cell, snr in targets], edge)
+
+    def step(self, groups, **config):
+        """Commit a configuration, then send its groups."""
+        self.configure(**config)
+        self.sync("c")
+        for sweeps, azim in groups:
+            self.group(sweeps, azim=azim)
+        self.sync("d")
 
     # -------------------------------------------------------------------------
     # Files

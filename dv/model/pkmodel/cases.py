@@ -1,10 +1,14 @@
 # =============================================================================
 # cases.py : named test cases
 # =============================================================================
-from . import regs, stimulus
-from .case import Case
+import numpy as np
 
-NOISE = 2.0e6
+from . import regs, stimulus
+from .case import NOISE, Case
+from .timing import Ambiguous
+
+CA, GO, SO, OS, ACOSD, ACCAD, EXC = range(7)
+FWD, BWD = regs.FORWARD, regs.BACKWARD
 
 
 def q610(value):
@@ -16,7 +20,7 @@ def q812(value):
     return int(round(value * 4096))
 
 
-def offsets(ca=3.0, go=3.0, so=3.5, os_=3.0, c0=2.25, gam=3.0, edge_extra=0.5):
+def offsets(ca=3.0, go=3.0, so=3.5, os_=2.5, c0=2.25, gam=2.0, edge_extra=0.5):
     """Scalar constants of both rows; the edge row is a little higher."""
     full = [ca, go, so, os_, c0, gam]
     out = {}
@@ -26,27 +30,610 @@ def offsets(ca=3.0, go=3.0, so=3.5, os_=3.0, c0=2.25, gam=3.0, edge_extra=0.5):
     return out
 
 
+def censor_tables(n, cen_full, thr_full, cen_edge, thr_edge):
+    """Per-depth tables, constant over depth, for windows up to n."""
+    k_half = n // 2
+    out = {}
+    for k in range(1, n):
+        out[regs.cen_full(k)] = cen_full
+    for d in range(1, n + 1):
+        out[regs.thr_full(d)] = thr_full
+    for k in range(1, k_half):
+        out[regs.cen_edge(k)] = cen_edge
+    for d in range(1, k_half + 1):
+        out[regs.thr_edge(d)] = thr_edge
+    return out
+
+
+def acosd_tables(n):
+    # censor above 1.0 log2 units of step, threshold X(1) + 2 (X(d) - X(1))
+    return censor_tables(n, q610(1.0), q812(2.0), q610(1.25), q812(2.5))
+
+
+def accad_tables(n):
+    # censor beyond 3 deviations, threshold mean + 3 deviations
+    return censor_tables(n, q812(9.0), q812(3.0), q812(12.0), q812(3.5))
+
+
+def end_targets(length, n, g):
+    """Targets near both sweep ends and in the middle."""
+    reach = g + n // 2
+    return [(1, 25), (reach - 1, 18), (length // 2, 15), (length - reach, 18),
+            (length - 2, 25)]
+
+
 # -----------------------------------------------------------------------------
 # smoke_ca
 # -----------------------------------------------------------------------------
 def smoke_ca(seed):
     c = Case("smoke_ca", seed)
-    c.configure(regs.CA, n=16, p=8, g=2, m=1, length=64, scalars=offsets())
+    c.configure(mode=CA, n=16, p=8, g=2, m=1, length=64, scalars=offsets())
     c.sync()
     for sweep in range(2):
-        i, q = c.noise_sweep(64, NOISE, targets=[(10 + 7 * sweep, NOISE * 300, 0),
-                                                 (40, NOISE * 100, 0)])
+        i, q = c.scene(64, targets=[(10 + 7 * sweep, 25), (40, 20)])
         c.sweep(i, q, azim=0x100 + sweep)
+    c.sync()
     c.model.apb_wait(1)
+    c.model.idle(8)
+    for addr in (regs.CNT_GROUPS, regs.CNT_SWEEPS, regs.SUM_SEQ, regs.SUM_CELLS,
+                 regs.SUM_DETS, regs.SUM_AZIM, regs.SUM_FLAGS):
+        c.model.read(addr)
+    return c
+
+
+# -----------------------------------------------------------------------------
+# ca_family
+# -----------------------------------------------------------------------------
+FAMILY = [(8, 4, 0, 6), (10, 5, 1, 7), (24, 16, 2, 20), (48, 24, 4, 36), (36, 24, 3, 30)]
+
+
+def ca_family(seed):
+    c = Case("ca_family", seed)
+    step = 0
+    for n, p, g, kos in FAMILY:
+        for mode in (CA, GO, SO, OS):
+            length = (64, 200)[step % 2]
+            m = 1 + step % 3
+            sweeps = [c.scene(length, targets=end_targets(length, n, g)) for _ in range(m)]
+            c.step([(sweeps, 0x200 + step)], mode=mode, n=n, p=p, g=g, kos=kos, m=m,
+                   length=length, scalars=offsets(ca=2.5 + 0.25 * (step % 3)))
+            step += 1
+    length = 4096
+    sweeps = [c.scene(length, targets=end_targets(length, 48, 4))]
+    c.step([(sweeps, 0x2FF)], mode=CA, n=48, p=24, g=4, kos=36, m=1, length=length,
+           scalars=offsets())
+    c.model.apb_wait(len(c.model.completed) - 1)
     c.model.idle(8)
     c.model.read(regs.CNT_GROUPS)
     c.model.read(regs.CNT_SWEEPS)
-    c.model.read(regs.SUM_SEQ)
-    c.model.read(regs.SUM_CELLS)
-    c.model.read(regs.SUM_DETS)
+    c.model.read(regs.ACT_CFG)
+    return c
+
+
+# -----------------------------------------------------------------------------
+# integ_m
+# -----------------------------------------------------------------------------
+def integ_m(seed):
+    c = Case("integ_m", seed)
+    model = c.model
+    length = 64
+    # M = 1 and M = 8 in noise, Swerling 2 targets
+    c.step([([c.scene(length, targets=[(5, 15), (33, 12)])], 0x300)],
+           mode=CA, n=16, p=8, g=1, m=1, length=length, scalars=offsets())
+    sweeps = [c.scene(length, targets=[(5, 8), (33, 6), (60, 10)], swerling=2)
+              for _ in range(8)]
+    c.step([(sweeps, 0x310)], mode=OS, n=16, p=8, g=1, kos=12, m=8, length=length,
+           scalars=offsets())
+
+    # M = 16: full scale, zero power and equal cells, censoring mode
+    full_i, full_q = stimulus.full_scale(length)
+    i = np.array(full_i)
+    q = np.array(full_q)
+    i[20:40] = 0
+    q[20:40] = 0
+    i[40:] = 1000
+    q[40:] = -1000
+    sweeps = [(i, q)] * 16
+    c.step([(sweeps, 0x320)], mode=ACOSD, n=8, p=4, g=0, kos=6, m=16, length=length,
+           tables=censor_tables(8, 0, q812(2.0), 0, q812(2.0)), scalars=offsets())
+
+    # M = 16 below saturation, ACCAD on equal and noisy cells
+    small = []
+    for k in range(16):
+        si, sq = c.scene(length, power=1.0e6, targets=[(30, 10)])
+        si[:12] = 300
+        sq[:12] = 0
+        small.append((si, sq))
+    c.step([(small, 0x330)], mode=ACCAD, n=8, p=4, g=0, kos=6, m=16, length=length,
+           tables=accad_tables(8), scalars=offsets())
+
+    model.apb_wait(len(model.completed) - 1)
+    model.idle(8)
+    for addr in (regs.CNT_GROUPS, regs.SUM_FLAGS, regs.SUM_DETS, regs.CNT_PROTO,
+                 regs.CNT_LENGTH, regs.CNT_OVERRUN):
+        model.read(addr)
+    return c
+
+
+# -----------------------------------------------------------------------------
+# input_errors
+# -----------------------------------------------------------------------------
+def input_errors(seed):
+    c = Case("input_errors", seed)
+    model = c.model
+    rng = c.rng
+    length = 64
+
+    def samples(count, **kw):
+        return c.scene(length, **kw)[0][:count], c.scene(length, **kw)[1][:count]
+
+    def raw(i, q, tlast_at=None, gaps=None, junk=False):
+        for k in range(len(i)):
+            if gaps is not None and gaps[k]:
+                model.gap(int(gaps[k]))
+            model.sample(int(i[k]), int(q[k]), tlast=(k == tlast_at),
+                         junk=int(rng.integers(0, 4096)) if junk else None)
+
+    # ENABLE clear: every beat dropped without counting
+    model.write(regs.SWEEP_LEN, length)
+    c.sync()
+    model.trig_pulse()
+    model.header(0x400)
+    raw(*samples(length), tlast_at=length - 1)
+    raw(*samples(3))
+    c.sync()
+    c.configure(mode=CA, n=8, p=4, g=1, m=2, length=length, scalars=offsets(), poll=False)
+    c.sync()
+
+    # samples with no open sweep
+    raw(*samples(2))
+
+    # group 0 (M = 2): header with the trigger in its own acceptance cycle,
+    # a one-beat sweep, then the next header at once, junk upper lane bits
+    model.header(0x401, trig=True)
+    raw(*samples(1), tlast_at=0, junk=True)
+    model.header(0x402)                               # no trigger: NO_TRIG
+    i, q = samples(length)
+    raw(i, q, tlast_at=length - 1, gaps=rng.integers(0, 4, length), junk=True)
+
+    # group 1 (M = 2): short sweep ended by a header, irregular gaps
+    model.trig_pulse()
+    model.gap(3)
+    model.header(0x410)
+    i, q = samples(9)
+    raw(i, q, gaps=rng.integers(0, 3, 9))
+    model.header(0x411)
+    i, q = samples(length)
+    raw(i, q, tlast_at=length - 1, gaps=rng.integers(0, 2, length))
+
+    # group 2 (M = 2): long first sweep, then a sweep ending exactly at L
+    model.stim_wait(0)
+    model.trig_pulse()
+    model.header(0x420)
+    i, q = samples(length)
+    raw(i, q)
+    raw(*samples(5), tlast_at=4)                      # LONG, one count
+    model.trig_pulse()
+    model.header(0x421)
+    raw(*samples(length))                             # ends at L, no extras
+    model.trig_pulse()
+
+    # group 3 (M = 2): L-th sample without tlast then a header (not LONG),
+    # then a short sweep by tlast
+    model.stim_wait(1)
+    model.header(0x430)
+    raw(*samples(length))
+    model.trig_pulse()
+    model.header(0x431, trig=True)
+    raw(*samples(20), tlast_at=19)
+
+    # overrun: two groups fill both banks, the third header finds none
+    c.sync()
+    c.configure(mode=CA, n=8, p=4, g=1, m=1, length=length, scalars=offsets())
+    c.sync()
+    model.stim_wait(3)
+    for k in range(3):
+        model.trig_pulse()
+        model.gap(2)
+        model.header(0x440 + k)
+        raw(*samples(length), tlast_at=length - 1)
+    # the overrun sweep is dropped whole; after the detector catches up the
+    # next group carries OVERRUN
+    seq = len(model.completed)
+    model.stim_wait(seq - 2)
+    model.trig_pulse()
+    model.header(0x450)
+    raw(*samples(length), tlast_at=length - 1)
+
+    # ENABLE cleared mid-group and set again
+    model.stim_wait(seq - 1)
+    c.sync()
+    c.configure(mode=CA, n=8, p=4, g=1, m=2, length=length, scalars=offsets())
+    c.sync()
+    model.trig_pulse()
+    model.header(0x460)
+    raw(*samples(length), tlast_at=length - 1)
+    model.trig_pulse()
+    model.header(0x461)
+    raw(*samples(10))
+    c.sync()
+    c.ctrl(enable=0)
+    c.sync()
+    raw(*samples(length - 10), tlast_at=length - 11)  # rest of the sweep, dropped
+    raw(*samples(4))                                  # dropped, not counted
+    c.sync()
+    c.ctrl(enable=1)
+    c.sync()
+    model.trig_pulse()
+    model.header(0x470)
+    raw(*samples(length), tlast_at=length - 1)
+    model.trig_pulse()
+    model.header(0x471)
+    raw(*samples(length), tlast_at=length - 1)
+
+    c.sync()
+    model.apb_wait(len(model.completed) - 1)
+    model.idle(8)
+    for addr in (regs.CNT_GROUPS, regs.CNT_PROTO, regs.CNT_LENGTH, regs.CNT_OVERRUN,
+                 regs.IRQ_STATUS, regs.CNT_SWEEPS, regs.SUM_FLAGS):
+        model.read(addr)
+    model.write(regs.IRQ_STATUS, 0x7F)
+    model.read(regs.IRQ_STATUS)
+    return c
+
+
+# -----------------------------------------------------------------------------
+# overrun
+# -----------------------------------------------------------------------------
+def overrun(seed):
+    gaps = [40, 60, 30, 900, 45, 2500, 35, 50, 70, 1600, 40, 25, 3000]
+    for attempt in range(20):
+        try:
+            return _overrun(seed, gaps)
+        except Ambiguous as err:
+            index = int(str(err).split("@")[1]) if "@" in str(err) else None
+            if index is None:
+                raise
+            gaps[index] += 150
+    raise RuntimeError("no unambiguous overrun schedule")
+
+
+def _overrun(seed, gaps):
+    c = Case("overrun", seed)
+    model = c.model
+    length = 128
+    c.configure(mode=CA, n=16, p=8, g=2, m=1, length=length, scalars=offsets())
+    c.sync()
+    for k, gap in enumerate(gaps):
+        m_sweeps = 1
+        i, q = c.scene(length, targets=[(k % 100 + 3, 15)])
+        model.gap(gap)
+        try:
+            c.sweep(i, q, azim=0x500 + k, lead_gap=0)
+        except Ambiguous as err:
+            raise Ambiguous("%s @%d" % (err, k))
+        del m_sweeps
+    c.sync()
+    model.poll_idle()
+    model.idle(8)
+    for addr in (regs.CNT_GROUPS, regs.CNT_OVERRUN, regs.CNT_SWEEPS, regs.CNT_PROTO,
+                 regs.SUM_FLAGS, regs.IRQ_STATUS):
+        model.read(addr)
+    return c
+
+
+# -----------------------------------------------------------------------------
+# sink_stall
+# -----------------------------------------------------------------------------
+def sink_stall(seed):
+    c = Case("sink_stall", seed, sink_ready_pct=30, stall=(1, 4))
+    model = c.model
+    length = 64
+    c.configure(mode=CA, n=8, p=4, g=0, m=1, length=length,
+                scalars=offsets(ca=0.5, edge_extra=0.0))
+    c.sync()
+    for k in range(8):
+        i, q = c.scene(length, targets=[(3 * j + k % 3, 15) for j in range(1, 20)])
+        c.group([(i, q)], azim=0x600 + k)
+    c.sync()
+    model.apb_wait(7)
+    model.idle(8)
+    for addr in (regs.CNT_GROUPS, regs.CNT_SWEEPS, regs.CNT_RPT_DROP, regs.CNT_SUM_LOST):
+        model.read(addr)
+    return c
+
+
+# -----------------------------------------------------------------------------
+# reset_defaults
+# -----------------------------------------------------------------------------
+def reset_defaults(seed):
+    c = Case("reset_defaults", seed)
+    c.ctrl(enable=1)
+    c.sync()
+    i, q = c.scene(regs.L_MAX, targets=[(0, 25), (2000, 20), (4095, 25)])
+    c.sweep(i, q, azim=0x700)
+    c.sync()
+    c.model.apb_wait(0)
+    c.model.idle(8)
+    for addr in (regs.CNT_GROUPS, regs.SUM_CELLS, regs.SUM_DETS, regs.SUM_FLAGS,
+                 regs.hist(48), regs.hist(24), regs.ACT_CFG, regs.ACT_INTEG):
+        c.model.read(addr)
+    return c
+
+
+# -----------------------------------------------------------------------------
+# config_steps
+# -----------------------------------------------------------------------------
+def config_steps(seed):
+    c = Case("config_steps", seed)
+    model = c.model
+    length = 64
+
+    def one(azim, n, g):
+        return [([c.scene(length, targets=end_targets(length, n, g))], azim)]
+
+    c.step(one(0x800, 48, 2), mode=CA, n=48, p=24, g=2, kos=36, m=1, length=length,
+           scalars=offsets())
+    # (48, 24) to (16, 8) in one write
+    c.step(one(0x801, 16, 2), mode=CA, n=16, p=8, g=2, kos=12)
+    c.step(one(0x802, 48, 4), mode=OS, n=48, p=44, g=4, kos=48)
+    c.step(one(0x803, 8, 0), mode=SO, n=8, p=4, g=0, kos=4)
+
+    # refused writes, each read back unchanged
+    model.poll_commit_done()
+    good = regs.det_cfg(SO, 0, 0, 8, 4, 4)
+    bad_cfgs = [regs.det_cfg(CA, 0, 2, 50, 25, 30), regs.det_cfg(CA, 0, 2, 6, 3, 3),
+                regs.det_cfg(CA, 0, 2, 15, 8, 10), regs.det_cfg(CA, 0, 2, 16, 7, 12),
+                regs.det_cfg(CA, 0, 2, 16, 13, 12), regs.det_cfg(CA, 0, 2, 16, 8, 7),
+                regs.det_cfg(CA, 0, 2, 16, 8, 17), regs.det_cfg(CA, 0, 5, 16, 8, 12),
+                regs.det_cfg(7, 0, 2, 16, 8, 12), 0]
+    for word in bad_cfgs:
+        assert model.write(regs.DET_CFG, word) == 1
+    model.read(regs.DET_CFG)
+    assert model.read(regs.DET_CFG) == good
+    for m in (0, 17, 31):
+        assert model.write(regs.INTEG, m) == 1
+    model.read(regs.INTEG)
+    for value in (0, 63, 4097, 8191):
+        assert model.write(regs.SWEEP_LEN, value) == 1
+    model.read(regs.SWEEP_LEN)
+    for strb in (0x0, 0x1, 0x7, 0xE):
+        assert model.write(regs.DET_CFG, regs.det_cfg(CA, 0, 2, 16, 8, 12), strb) == 1
+        assert model.write(regs.OFF_CA_FULL, 0x1234, strb) == 1
+        assert model.write(regs.CTRL, 0, strb) == 1
+    model.read(regs.DET_CFG)
+    model.read(regs.OFF_CA_FULL)
+    model.read(regs.CTRL)
+    for addr in (regs.ID, regs.STATUS, regs.ACT_CFG, regs.ACT_INTEG, regs.CNT_GROUPS,
+                 regs.SUM_SEQ, regs.hist(0), regs.hist(48)):
+        assert model.write(addr, 0xFFFFFFFF) == 1
+        model.read(addr)
+    for addr in (0x038, 0x03C, 0x058, 0x05C, 0x068, 0x09C, 0x0C0, 0x0FC, 0x100, 0x1C0,
+                 0x200, 0x2C4, 0x300, 0x360, 0x380, 0x3E4, 0x4C4, 0xFFC):
+        assert model.write(addr, 0x5A5A5A5A) == 1
+        model.read(addr)
+
+    # a commit while pending: shadow writes refused, a second COMMIT ignored
+    c.sync()
+    c.configure(mode=GO, n=24, p=12, g=1, kos=18, m=2, scalars=offsets(go=2.0), poll=False)
+    assert model.write(regs.DET_CFG, regs.det_cfg(CA, 0, 2, 16, 8, 12)) == 1
+    assert model.write(regs.OFF_GO_FULL, 0) == 1
+    assert model.write(regs.INTEG, 3) == 1
+    c.ctrl(enable=1, commit=True)
+    model.read(regs.CTRL)
+    model.read(regs.ACT_INTEG)
+    c.sync()
+    sweeps = [c.scene(length, targets=end_targets(length, 24, 1)) for _ in range(2)]
+    c.group(sweeps, azim=0x810)
+    c.sync()
+    model.poll_commit_done()
+    model.read(regs.ACT_CFG)
+    model.read(regs.DET_CFG)
+    # back to the widest window in one write
+    c.step(one(0x820, 48, 4), mode=ACOSD, n=48, p=24, g=4, kos=36, m=1,
+           tables=acosd_tables(48))
+    c.step(one(0x821, 8, 0), mode=EXC, n=8, p=4, g=0, kos=8)
+    model.apb_wait(len(model.completed) - 1)
+    model.idle(8)
+    model.read(regs.CNT_GROUPS)
+    model.read(regs.ACT_CFG)
+    return c
+
+
+# -----------------------------------------------------------------------------
+# review_edges
+# -----------------------------------------------------------------------------
+def review_edges(seed):
+    c = Case("review_edges", seed)
+    length = 64
+    points = [(8, 0), (16, 1), (24, 2), (48, 4), (10, 0), (48, 0)]
+    modes = [(OS, FWD), (ACOSD, FWD), (ACCAD, BWD), (EXC, FWD), (ACOSD, BWD),
+             (ACCAD, FWD)]
+    for idx, ((n, g), (mode, direction)) in enumerate(zip(points, modes)):
+        k_half = n // 2
+        groups = []
+        for b in range(2):
+            i, q = c.scene(length, power=4.0e6, targets=[(k_half + g, 12), (length - 3, 12)])
+            # low cells in the incomplete subwindow near each end
+            for cell in (b, g + 1 + b, length - 1 - b, length - 2 - g - b):
+                if 0 <= cell < length:
+                    i[cell] = 3
+                    q[cell] = 0
+            groups.append(([(i, q)], 0x900 + 2 * idx + b))
+        tables = acosd_tables(n) if mode == ACOSD else accad_tables(n)
+        c.step(groups, settle=True, mode=mode, direction=direction, n=n, p=(n // 2 + n - 4) // 2,
+               g=g, kos=(3 * n) // 4, m=1, length=length, scalars=offsets(),
+               tables=tables)
+    # OS at every (N, G), back to back
+    for idx, (n, g) in enumerate(points):
+        groups = []
+        for b in range(2):
+            i, q = c.scene(length, power=4.0e6)
+            i[g + 1:g + 1 + n // 2] = 5
+            i[length - g - 1 - n // 2:length - g - 1] = 5
+            groups.append(([(i, q)], 0x980 + 2 * idx + b))
+        c.step(groups, settle=True, mode=OS, n=n, p=n // 2, g=g, kos=n // 2 + 1, m=1, length=length)
+    return c
+
+
+# -----------------------------------------------------------------------------
+# registers
+# -----------------------------------------------------------------------------
+def registers(seed):
+    c = Case("registers", seed)
+    model = c.model
+    everything = sorted(regs.MAPPED)
+    for addr in everything:
+        model.read(addr)
+
+    # every writable register, upper bits ignored
+    for addr in regs.SCALARS + regs.TABLES:
+        value = int(c.rng.integers(0, 1 << 32, dtype=np.uint64))
+        assert model.write(addr, value) == 0
+        model.read(addr)
+    assert model.write(regs.DET_CFG, 0xC0C08080 | regs.det_cfg(ACCAD, BWD, 3, 20, 14, 11)) == 0
+    model.read(regs.DET_CFG)
+    assert model.write(regs.INTEG, 0xFFFFFFE3) == 0
+    model.read(regs.INTEG)
+    assert model.write(regs.SWEEP_LEN, 0xFFFFE050) == 0
+    model.read(regs.SWEEP_LEN)
+    assert model.write(regs.IRQ_ENABLE, 0xFFFFFFFF) == 0
+    model.read(regs.IRQ_ENABLE)
+    model.write(regs.CTRL, 0xFFFFFFF9)
+    model.read(regs.CTRL)
+    model.write(regs.CTRL, 0)
+    model.read(regs.CTRL)
+    model.read(regs.ACT_CFG)
+    model.read(regs.ACT_INTEG)
+
+    # a working set, committed while idle
+    length = 64
+    scalars = offsets()
+    c.configure(mode=CA, n=16, p=8, g=1, kos=12, m=1, length=length, scalars=scalars,
+                tables=accad_tables(48), poll=False)
+    model.read(regs.CTRL)
+    model.read(regs.ACT_CFG)
+    model.read(regs.ACT_INTEG)
+    model.read(regs.IRQ_STATUS)
+    model.read(regs.STATUS)
+    c.sync()
+    for k in range(2):
+        i, q = c.scene(length, targets=[(9, 20), (30 + k, 20)])
+        c.group([(i, q)], azim=0xA00 + k)
+    c.sync()
+    model.apb_wait(1)
+    model.idle(8)
+    everything = regs.COUNTERS + regs.SUMMARY + regs.HISTS + (regs.IRQ_STATUS, regs.STATUS)
+    for addr in everything:
+        model.read(addr)
+
+    # W1C: clear two bits, then all
+    model.write(regs.IRQ_STATUS, regs.IRQ_SWEEP_DONE | regs.IRQ_PROTO)
+    model.read(regs.IRQ_STATUS)
+    model.write(regs.IRQ_STATUS, 0x7F)
+    model.read(regs.IRQ_STATUS)
+    model.write(regs.IRQ_ENABLE, regs.IRQ_SWEEP_DONE)
+
+    # HOLD: the readable copy stays at group 1 through group 2
+    c.ctrl(hold=1)
+    model.read(regs.STATUS)
+    c.sync()
+    i, q = c.scene(length, targets=[(50, 20)])
+    c.group([(i, q)], azim=0xA10, throttle=False)
+    c.sync()
+    model.apb_wait(2)
+    model.idle(8)
+    for addr in regs.SUMMARY + (regs.hist(16), regs.hist(8), regs.CNT_SWEEPS,
+                                regs.IRQ_STATUS):
+        model.read(addr)
+    c.ctrl(hold=0)
+    c.sync()
+    i, q = c.scene(length, targets=[(20, 20), (21, 20), (40, 20)])
+    c.group([(i, q)], azim=0xA11, throttle=False)
+    c.sync()
+    model.apb_wait(3)
+    model.idle(8)
+    for addr in regs.SUMMARY + (regs.hist(16), regs.hist(8), regs.CNT_SWEEPS):
+        model.read(addr)
+    model.poll_idle()
+    model.read(regs.STATUS)
+    return c
+
+
+# -----------------------------------------------------------------------------
+# timing_4096
+# -----------------------------------------------------------------------------
+def timing_4096(seed):
+    c = Case("timing_4096", seed)
+    c.configure(mode=CA, n=48, p=24, g=4, kos=36, m=1, length=4096, scalars=offsets())
+    c.sync()
+    i, q = c.scene(4096, targets=[(0, 20), (4095, 20), (1000, 15)])
+    c.sweep(i, q, azim=0xB00)
+    return c
+
+
+# -----------------------------------------------------------------------------
+# acosd_accad
+# -----------------------------------------------------------------------------
+def acosd_accad(seed):
+    c = Case("acosd_accad", seed)
+    length = 200
+    scenes = [("lognormal", 0.355), ("lognormal", 0.7), ("weibull", 1.5), ("weibull", 3.0)]
+    step = 0
+    for n, p in ((24, 16), (36, 24)):
+        for mode in (ACOSD, ACCAD):
+            for direction in (FWD, BWD):
+                kind, shape = scenes[step % 4]
+                interferers = (4, 6, 10)[step % 3]
+                cells = list(range(30, 30 + 3 * interferers, 3))
+                targets = [(x, 12) for x in cells] + [(1, 15), (length - 2, 15),
+                                                      (150, 8), (152, 20)]
+                sweeps = [c.scene(length, kind=kind, shape=shape, targets=targets)]
+                tables = acosd_tables(n) if mode == ACOSD else accad_tables(n)
+                c.step([(sweeps, 0xC00 + step)], mode=mode, direction=direction, n=n, p=p,
+                       g=2, kos=3 * n // 4, m=1, length=length, scalars=offsets(),
+                       tables=tables)
+                step += 1
+    return c
+
+
+# -----------------------------------------------------------------------------
+# excision
+# -----------------------------------------------------------------------------
+def excision(seed):
+    c = Case("excision", seed)
+    length = 160
+    points = [(8, 8, 2.25), (20, 16, 3.0)]
+    for idx, (n, m, c0) in enumerate(points):
+        for direction in (FWD, BWD):
+            sweeps = []
+            for _ in range(m):
+                z = stimulus.clutter(c.rng, length, "gaussian", NOISE)
+                z = stimulus.edge(z, 80, 5.0)
+                i, q = stimulus.quantize(z)
+                # a strong block that wholly excises a subwindow, both ends
+                for cell in list(range(2, 8)) + list(range(40, 40 + n // 2 + 2)) + \
+                        list(range(length - 7, length - 1)):
+                    i[cell] = 60000
+                sweeps.append((i, q))
+            c.step([(sweeps, 0xD00 + 2 * idx + direction)], mode=EXC, direction=direction,
+                   n=n, p=n // 2, g=1 + idx, kos=n // 2, m=m, length=length,
+                   scalars=offsets(c0=c0, gam=1.5 + idx))
     return c
 
 
 CASES = {
     "smoke_ca": smoke_ca,
+    "ca_family": ca_family,
+    "integ_m": integ_m,
+    "input_errors": input_errors,
+    "overrun": overrun,
+    "sink_stall": sink_stall,
+    "reset_defaults": reset_defaults,
+    "config_steps": config_steps,
+    "review_edges": review_edges,
+    "registers": registers,
+    "timing_4096": timing_4096,
+    "acosd_accad": acosd_accad,
+    "excision": excision,
 }

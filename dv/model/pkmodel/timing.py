@@ -2,20 +2,36 @@
 # timing.py : event ordering between testbench threads
 # =============================================================================
 # Two testbench threads (input driver and APB host) and the detector run
-# concurrently. Every model event carries a time window in cycles and a
-# vector clock. Two events are ordered when one causally precedes the other
-# (barriers, decision waits) or when their windows do not overlap. An outcome
-# that would depend on an unordered pair raises Ambiguous, so a case is never
-# written with expectations that hold for one timing only.
-INF = float("inf")
-THREADS = ("stim", "apb", "det")
+# concurrently. Cycle counts that the specification leaves open (decision
+# latency, hand-over delays, the input phase, APB access length) are fixed
+# but unknown, so every event carries its time at each corner of those
+# unknowns. Two events are ordered when one causally precedes the other
+# (barriers, decision waits) or when one is earlier by a margin at every
+# corner. An outcome that would depend on an unordered pair raises
+# Ambiguous, so no case is written whose expectations hold for one timing
+# only.
+import itertools
 
-# detector schedule bounds (cycles)
-READY_DELAY = (1, 8)
-START_DELAY = (1, 4)
-PROLOGUE = (32, 40)
+import numpy as np
+
+THREADS = ("stim", "apb", "det")
+MARGIN = 16
 SLOT = 8
-DECISION_DELAY = (16, 200)
+
+# unknown constants, each at its two extremes (cycles)
+UNKNOWNS = {
+    "ready": (1, 8),        # last beat to bank ready
+    "start": (1, 4),        # bank ready to sweep start
+    "prologue": (32, 40),   # sweep start to slot 0
+    "decision": (24, 72),   # slot start to its decision
+    "release": (0, 1),      # bank freed early (last read) or at the last decision
+    "slip": (0, 1),         # input phase at the start of a run of beats
+    "access": (2, 3),       # APB access length
+}
+_CORNERS = list(itertools.product(*UNKNOWNS.values()))
+P = {name: np.array([c[k] for c in _CORNERS], dtype=np.int64)
+     for k, name in enumerate(UNKNOWNS)}
+NCORNERS = len(_CORNERS)
 
 
 class Ambiguous(Exception):
@@ -23,18 +39,18 @@ class Ambiguous(Exception):
 
 
 class Event:
-    __slots__ = ("thread", "index", "clock", "lo", "hi", "what")
+    __slots__ = ("thread", "index", "clock", "t", "what")
 
-    def __init__(self, thread, index, clock, lo, hi, what):
+    def __init__(self, thread, index, clock, t, what):
         self.thread = thread
         self.index = index
         self.clock = clock
-        self.lo = lo
-        self.hi = hi
+        self.t = t
         self.what = what
 
     def __repr__(self):
-        return "<%s#%d %s [%s,%s]>" % (self.thread, self.index, self.what, self.lo, self.hi)
+        return "<%s#%d %s [%d,%d]>" % (self.thread, self.index, self.what,
+                                      self.t.min(), self.t.max())
 
 
 def before(a, b):
@@ -43,7 +59,7 @@ def before(a, b):
         return False
     if a.index <= b.clock[a.thread]:
         return True
-    return a.hi < b.lo
+    return bool(np.all(a.t + MARGIN < b.t))
 
 
 def order(a, b):
@@ -59,25 +75,23 @@ class Thread:
     def __init__(self, name):
         self.name = name
         self.clock = {t: 0 for t in THREADS}
-        self.lo = 0
-        self.hi = 0
+        self.t = np.zeros(NCORNERS, dtype=np.int64)
         self.count = 0
 
-    def advance(self, lo, hi):
-        self.lo += lo
-        self.hi += hi
+    def advance(self, amount):
+        self.t = self.t + amount
 
-    def event(self, what):
+    def event(self, what, t=None):
         self.count += 1
         self.clock[self.name] = self.count
-        return Event(self.name, self.count, dict(self.clock), self.lo, self.hi, what)
+        return Event(self.name, self.count, dict(self.clock),
+                     self.t.copy() if t is None else t, what)
 
-    def join(self, event, extra=(0, 0)):
+    def join(self, event, extra=0):
         """Wait for an event of another thread."""
         for t in THREADS:
             self.clock[t] = max(self.clock[t], event.clock[t])
-        self.lo = max(self.lo, event.lo + extra[0])
-        self.hi = max(self.hi, event.hi + extra[1])
+        self.t = np.maximum(self.t, event.t + extra)
 
 
 def barrier(a, b):
@@ -85,5 +99,4 @@ def barrier(a, b):
         m = max(a.clock[t], b.clock[t])
         a.clock[t] = m
         b.clock[t] = m
-    a.lo = b.lo = max(a.lo, b.lo)
-    a.hi = b.hi = max(a.hi, b.hi)
+    a.t = b.t = np.maximum(a.t, b.t)
