@@ -165,7 +165,8 @@ def input_errors(seed):
     length = 64
 
     def samples(count, **kw):
-        return c.scene(length, **kw)[0][:count], c.scene(length, **kw)[1][:count]
+        i, q = c.scene(length, **kw)
+        return i[:count], q[:count]
 
     def raw(i, q, tlast_at=None, gaps=None, junk=False):
         for k in range(len(i)):
@@ -192,7 +193,7 @@ def input_errors(seed):
     # a one-beat sweep, then the next header at once, junk upper lane bits
     model.header(0x401, trig=True)
     raw(*samples(1), tlast_at=0, junk=True)
-    model.header(0x402)                               # no trigger: NO_TRIG
+    model.header(0x402, junk=0x5A5A)                  # no trigger: NO_TRIG
     i, q = samples(length)
     raw(i, q, tlast_at=length - 1, gaps=rng.integers(0, 4, length), junk=True)
 
@@ -305,14 +306,12 @@ def _overrun(seed, gaps):
     c.configure(mode=CA, n=16, p=8, g=2, m=1, length=length, scalars=offsets())
     c.sync()
     for k, gap in enumerate(gaps):
-        m_sweeps = 1
         i, q = c.scene(length, targets=[(k % 100 + 3, 15)])
         model.gap(gap)
         try:
             c.sweep(i, q, azim=0x500 + k, lead_gap=0)
         except Ambiguous as err:
             raise Ambiguous("%s @%d" % (err, k))
-        del m_sweeps
     c.sync()
     model.poll_idle()
     model.idle(8)

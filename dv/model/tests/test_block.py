@@ -1,7 +1,6 @@
 # =============================================================================
 # test_block.py : trigger, commit, error and merge rules of the block model
 # =============================================================================
-import pytest
 
 from pkmodel import regs
 from pkmodel.block import Block
