@@ -1,0 +1,54 @@
+# =============================================================================
+# cen.mk : censoring unit test targets
+# =============================================================================
+# Included from the top Makefile and run from the repository root. The
+# simulator target needs sim_run, defined with the tool settings, called as
+# $(call sim_run,FILE_LIST,TOP,SEED,PLUSARGS).
+
+VERILATOR ?= verilator
+PYTHON    ?= python3
+BUILD     ?= build
+
+CEN_DIR    := dv/unit/cen
+CEN_BUILD  := $(BUILD)/cen
+CEN_F      := $(CEN_DIR)/tb_pk_cen.f
+CEN_SRCS   := $(filter-out +%,$(shell grep -v '^//' $(CEN_F))) rtl/include/pk_defs.vh
+CEN_SEEDS  ?= 1 2 3
+CEN_SWEEPS ?= 120
+CEN_VFLAGS ?=
+CEN_VECS   := $(foreach seed,$(CEN_SEEDS),$(CEN_BUILD)/vectors_$(seed).txt)
+
+.PHONY: test-cen test-cen-sim lint-cen
+
+# -----------------------------------------------------------------------------
+# Vectors and the compiled testbench
+# -----------------------------------------------------------------------------
+$(CEN_BUILD)/vectors_%.txt: $(CEN_DIR)/gen_cen_vectors.py
+	@mkdir -p $(CEN_BUILD)
+	$(PYTHON) $< --seed $* --sweeps $(CEN_SWEEPS) --out $@
+
+$(CEN_BUILD)/obj/Vtb: $(CEN_SRCS) $(CEN_F)
+	@mkdir -p $(CEN_BUILD)
+	$(VERILATOR) --binary --timing --assert -Wno-lint -Wno-style -Wno-TICKCOUNT $(CEN_VFLAGS) \
+	    --Mdir $(CEN_BUILD)/obj --top-module tb -f $(CEN_F) -o Vtb
+
+# -----------------------------------------------------------------------------
+# Targets
+# -----------------------------------------------------------------------------
+test-cen: $(CEN_BUILD)/obj/Vtb $(CEN_VECS)
+	@set -e; for seed in $(CEN_SEEDS); do \
+	    echo "cen: seed $$seed"; \
+	    $(CEN_BUILD)/obj/Vtb +verilator+seed+$$seed \
+	        +vectors=$(CEN_BUILD)/vectors_$$seed.txt; \
+	done
+
+test-cen-sim: $(CEN_VECS)
+	$(if $(sim_run),,$(error sim_run is not defined))
+	@set -e; for seed in $(CEN_SEEDS); do \
+	    echo "cen: seed $$seed"; \
+	    $(call sim_run,$(CEN_F),tb,$$seed,+vectors=$(CEN_BUILD)/vectors_$$seed.txt); \
+	done
+
+lint-cen:
+	$(VERILATOR) --lint-only -Wall -Irtl/include --top-module pk_cen \
+	    rtl/common/pk_mul2.v rtl/cen/pk_cen_delay.v rtl/cen/pk_cen_test.v rtl/cen/pk_cen.v
