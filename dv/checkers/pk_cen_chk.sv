@@ -77,6 +77,14 @@ module pk_cen_chk #(
   ))
   else $error("censoring result changed between pulses");
 
+  a_cen_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      cen_valid
+  ) && (!cen_valid || !$isunknown(
+      {cen_depth, cen_xd, cen_s1d, cen_s2d}
+  )))
+  else $error("censoring result unknown");
+
   // -------------------------------------------------------------------------
   // Cover points
   // -------------------------------------------------------------------------

@@ -17,6 +17,8 @@ CEN_SEEDS  ?= 1 2 3
 CEN_SWEEPS ?= 120
 CEN_VFLAGS ?=
 CEN_VECS   := $(foreach seed,$(CEN_SEEDS),$(CEN_BUILD)/vectors_$(seed).txt)
+CEN_SMALL  := 8
+CEN_VECS_S := $(foreach seed,$(CEN_SEEDS),$(CEN_BUILD)/vectors_w$(CEN_SMALL)_$(seed).txt)
 
 .PHONY: test-cen test-cen-sim lint-cen
 
@@ -27,19 +29,33 @@ $(CEN_BUILD)/vectors_%.txt: $(CEN_DIR)/gen_cen_vectors.py
 	@mkdir -p $(CEN_BUILD)
 	$(PYTHON) $< --seed $* --sweeps $(CEN_SWEEPS) --out $@
 
+$(CEN_BUILD)/vectors_w$(CEN_SMALL)_%.txt: $(CEN_DIR)/gen_cen_vectors.py
+	@mkdir -p $(CEN_BUILD)
+	$(PYTHON) $< --seed $* --win-max $(CEN_SMALL) --sweeps $(CEN_SWEEPS) --out $@
+
+# full-size build and the smallest window the top can be built for
 $(CEN_BUILD)/obj/Vtb: $(CEN_SRCS) $(CEN_F)
 	@mkdir -p $(CEN_BUILD)
 	$(VERILATOR) --binary --timing --assert -Wno-lint -Wno-style -Wno-TICKCOUNT $(CEN_VFLAGS) \
 	    --Mdir $(CEN_BUILD)/obj --top-module tb -f $(CEN_F) -o Vtb
 
+$(CEN_BUILD)/obj_w$(CEN_SMALL)/Vtb: $(CEN_SRCS) $(CEN_F)
+	@mkdir -p $(CEN_BUILD)
+	$(VERILATOR) --binary --timing --assert -Wno-lint -Wno-style -Wno-TICKCOUNT $(CEN_VFLAGS) \
+	    -GWIN_MAX=$(CEN_SMALL) --Mdir $(CEN_BUILD)/obj_w$(CEN_SMALL) --top-module tb \
+	    -f $(CEN_F) -o Vtb
+
 # -----------------------------------------------------------------------------
 # Targets
 # -----------------------------------------------------------------------------
-test-cen: $(CEN_BUILD)/obj/Vtb $(CEN_VECS)
+test-cen: $(CEN_BUILD)/obj/Vtb $(CEN_BUILD)/obj_w$(CEN_SMALL)/Vtb $(CEN_VECS) $(CEN_VECS_S)
 	@set -e; for seed in $(CEN_SEEDS); do \
 	    echo "cen: seed $$seed"; \
 	    $(CEN_BUILD)/obj/Vtb +verilator+seed+$$seed \
 	        +vectors=$(CEN_BUILD)/vectors_$$seed.txt; \
+	    echo "cen: seed $$seed, window $(CEN_SMALL)"; \
+	    $(CEN_BUILD)/obj_w$(CEN_SMALL)/Vtb +verilator+seed+$$seed \
+	        +vectors=$(CEN_BUILD)/vectors_w$(CEN_SMALL)_$$seed.txt; \
 	done
 
 test-cen-sim: $(CEN_VECS)

@@ -17,8 +17,6 @@ import argparse
 
 import numpy as np
 
-WIN_MAX = 48
-K_MAX = WIN_MAX // 2
 LANES = 4
 BEATS = 8
 LEVEL_MAX = 36864  # largest level the converter produces
@@ -172,16 +170,20 @@ def walk_lines(rng, n, x, s1, s2, junk_below):
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--win-max", type=int, default=48)
     parser.add_argument("--sweeps", type=int, default=120)
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)
+    win_max = args.win_max
+    k_max = win_max // 2
+    sizes = [size for size in SIZES if size <= win_max]
 
     out = []
     counts = {"slots": 0, "checked": 0, "forward_n": 0, "backward_pe": 0, "boundary": 0, "unsorted": 0}
 
     for sweep in range(args.sweeps):
-        size = SIZES[sweep % len(SIZES)]
+        size = sizes[sweep % len(sizes)]
         half = size // 2
         p = int(rng.integers(half, size - 3))
         if sweep % 17 == 16:
@@ -189,10 +191,10 @@ def main():
         else:
             mode = MODE_ACOSD if sweep % 2 == 0 else MODE_ACCAD
         backward = int((sweep // 2) % 2)
-        full_row, boundary = make_table(rng, mode, WIN_MAX - 1)
-        edge_row, _ = make_table(rng, mode, K_MAX - 1)
+        full_row, boundary = make_table(rng, mode, win_max - 1)
+        edge_row, _ = make_table(rng, mode, k_max - 1)
         if boundary:
-            edge_row = [BOUNDARY_COEF] * (K_MAX - 1)
+            edge_row = [BOUNDARY_COEF] * (k_max - 1)
         out.append("C " + hexs([mode, backward, p] + full_row + edge_row))
 
         if sweep % 29 == 7:

@@ -2,11 +2,12 @@
 // tb_pk_cen.sv : pk_cen unit testbench against generated vectors
 // =============================================================================
 
-module tb;
+module tb #(
+    parameter WIN_MAX = 48
+);
 
   `include "pk_defs.vh"
 
-  localparam WIN_MAX = 48;
   localparam K_MAX = WIN_MAX / 2;
   localparam LANES = 4;
   localparam BEATS = 8;
