@@ -2,7 +2,11 @@
 # tools.mk : commands of the team simulator and synthesis tools
 # =============================================================================
 
+ifndef TOOLS_DIR
+TOOLS_DIR       := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
+endif
 PDK_ROOT        ?= /opt/pdk
+NPROC           ?= $(shell nproc)
 IHP_REF         := $(PDK_ROOT)/ihp-sg13g2/libs.ref
 IHP_SLOW_LIB    := $(IHP_REF)/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib
 IHP_TECH_LEF    := $(IHP_REF)/sg13g2_stdcell/lef/sg13g2_tech.lef
@@ -32,11 +36,12 @@ elab_run = gatesyn lint --top $(1) --rules chip --no-latches --check-all \
 # -----------------------------------------------------------------------------
 # Synthesis at the slow corner with the SRAM macros
 # -----------------------------------------------------------------------------
-# $(call synth_run,TOP,SOURCES,SDC,NETLIST,STAT)
-synth_run = gatesyn --top $(1) --lib $(IHP_SLOW_LIB) \
-            $(foreach l,$(IHP_SRAM_SLOW),--lib $(l)) --lef $(IHP_TECH_LEF) \
-            --sdc $(3) --same-polarity --threads $(NPROC) -D PK_USE_MACROS \
-            $(foreach f,$(wildcard $(IHP_SRAM_V)/RM_IHPSG13_1P_4096x*_c3_bm_bist.v),--blackbox $(basename $(notdir $(f)))) \
-            --stat $(5) -o $(4) $(2)
+# The macros' Liberty files come last, since the first file sets the units.
+# $(call synth_run,TOP,OUTDIR,SOURCE WORDS,PARAMS,STAGES,LOG,SDC)
+synth_run = gatesyn $(TOOLS_DIR)/synth.tcl top=$(1) out=$(2) sdc=$(7) \
+            "libs=$(IHP_SLOW_LIB) $(IHP_SRAM_SLOW)" lef=$(IHP_TECH_LEF) \
+            $(3) "params=$(4)" defines=PK_USE_MACROS threads=$(NPROC) \
+            stages=$(5) >$(6) 2>&1 \
+            || { tail -n 20 $(6); echo "synthesis failed, see $(6)"; exit 1; }
 
 SYNTH_TOOL_CHECK := command -v gatesyn >/dev/null
