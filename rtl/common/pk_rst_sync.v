@@ -10,7 +10,11 @@ module pk_rst_sync #(
     output wire rst_n_out
 );
 
+    // The last stage drives the asynchronous resets of the block, which is
+    // the purpose of this synchronizer.
+    /* verilator lint_off SYNCASYNCNET */
     reg [STAGES-1:0] rst_sync_q;
+    /* verilator lint_on SYNCASYNCNET */
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin

@@ -1,7 +1,10 @@
 // =============================================================================
 // pk_defs.vh : shared formats, codes and pipeline timing
 // =============================================================================
-// Included inside module bodies, so everything here is a localparam.
+// Included inside module bodies, so everything here is a localparam. Each
+// module uses only some of these names, so the unused-parameter warning is
+// off for this file alone.
+/* verilator lint_off UNUSEDPARAM */
 
 // -----------------------------------------------------------------------------
 // Sample and level formats
@@ -105,8 +108,10 @@ localparam PK_SLOT          = 8;    // cycles per cell under test
 localparam PK_PROLOGUE      = 32;   // hand-over to first slot
 localparam PK_BANK_RD_LAT   = 2;    // win_rd_en to ing_rd_data
 localparam PK_LOG2_LAT      = 4;    // converter input to level
-localparam PK_RANK_LAT      = 2;    // win_upd_slot to rank_walk_first
+localparam PK_RANK_LAT      = 6;    // win_upd_slot to rank_walk_first
 localparam PK_CEN_LAT       = 16;   // rank_walk_first to cen_valid
 localparam PK_EXC_LAT       = 7;    // rank_walk_first to exc_valid
 localparam PK_THR_LAT       = PK_CEN_LAT + 21;  // rank_walk_first to thr_dec_valid
 localparam PK_RPT_LAT       = 1;    // thr_dec_valid to dec_valid
+
+/* verilator lint_on UNUSEDPARAM */

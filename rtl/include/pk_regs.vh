@@ -1,6 +1,9 @@
 // =============================================================================
 // pk_regs.vh : register addresses and fields
 // =============================================================================
+// Only pk_csr reads most of these names, so the unused-parameter warning is
+// off for this file alone.
+/* verilator lint_off UNUSEDPARAM */
 
 localparam PK_APB_AW           = 12;
 localparam PK_APB_DW           = 32;
@@ -98,3 +101,5 @@ localparam PK_RST_P            = 6'd24;
 localparam PK_RST_KOS          = 6'd36;
 localparam PK_RST_G            = 3'd2;
 localparam PK_RST_M            = 5'd1;
+
+/* verilator lint_on UNUSEDPARAM */
