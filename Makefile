@@ -1,0 +1,73 @@
+# =============================================================================
+# Makefile : lint, tests, elaboration, coverage, formal and mutant targets
+# =============================================================================
+
+BUILD_DIR    ?= build
+PYTHON       ?= python3
+VERILATOR    ?= verilator
+SLANG        ?= slang
+NPROC        := $(shell nproc)
+
+RTL_F        := rtl/pk_cfar.f
+TOP          := pk_cfar
+SMALL_PARAMS := WIN_MAX=8 BUF_DEPTH=32
+
+include tools/tools.mk
+include dv/unit/log2/log2.mk
+include dv/unit/rank/rank.mk
+include dv/unit/cen/cen.mk
+include dv/tb/tb.mk
+include dv/formal/formal.mk
+include dv/stats/stats.mk
+
+.PHONY: check lint lint-verilator lint-slang test test-model elab mutants \
+        mutants-draw clean
+
+# -----------------------------------------------------------------------------
+# Everything CI runs
+# -----------------------------------------------------------------------------
+check: lint elab test coverage formal mutants
+	@echo "check: all targets passed"
+
+# -----------------------------------------------------------------------------
+# Lint, on the full-size and the reduced build
+# -----------------------------------------------------------------------------
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	$(VERILATOR) --lint-only -Wall -f $(RTL_F) --top-module $(TOP)
+	$(VERILATOR) --lint-only -Wall -f $(RTL_F) --top-module $(TOP) \
+	    $(addprefix -G,$(SMALL_PARAMS))
+
+lint-slang:
+	$(SLANG) -q -f $(RTL_F) --top $(TOP)
+	$(SLANG) -q -f $(RTL_F) --top $(TOP) $(addprefix -G,$(SMALL_PARAMS))
+
+# -----------------------------------------------------------------------------
+# Elaboration check of the whole design
+# -----------------------------------------------------------------------------
+elab:
+	@$(SYNTH_TOOL_CHECK) || { echo "elab: synthesis tool missing"; exit 1; }
+	$(call elab_run,$(TOP),-f $(RTL_F))
+	$(call elab_run,$(TOP),-f $(RTL_F),$(addprefix -G ,$(SMALL_PARAMS)))
+
+# -----------------------------------------------------------------------------
+# Tests
+# -----------------------------------------------------------------------------
+test: test-model test-log2 test-rank test-cen test-top timing
+	@echo "test: all test targets passed"
+
+test-model:
+	$(PYTHON) -m pytest -q dv/model/tests
+
+# -----------------------------------------------------------------------------
+# Mutants: deliberate one-line faults on copies of rtl/
+# -----------------------------------------------------------------------------
+mutants:
+	$(PYTHON) scripts/mutants.py run --build $(BUILD_DIR)/mutants
+
+mutants-draw:
+	$(PYTHON) scripts/mutants.py draw --build $(BUILD_DIR)/mutants
+
+clean:
+	rm -rf $(BUILD_DIR)
