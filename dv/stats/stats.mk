@@ -4,19 +4,20 @@
 # Included from the top Makefile and run from the repository root. The
 # simulator target needs sim_run from the tool settings. The testbench must
 # write every decision it sees to the file given by +declog=FILE, one line
-# per decision in the expected-decision format.
+# per decision in the expected-decision format. Every register-load file in
+# the constants folder is one acceptance point of the same name.
 
-PYTHON ?= python3
-BUILD  ?= build
+PYTHON    ?= python3
+BUILD_DIR ?= build
 
 STATS_DIR     := dv/stats
-STATS_BUILD   := $(BUILD)/stats
+STATS_BUILD   := $(BUILD_DIR)/stats
 STATS_RUN     := $(PYTHON) $(STATS_DIR)/run_stats.py
 STATS_CONST   := dv/tests/cases/constants
 STATS_JOBS    ?= 8
 STATS_SEED    ?= 1
 STATS_SIM_F   ?= -f rtl/pk_cfar.f -f dv/tb/tb.f
-STATS_POINTS  := $(shell $(STATS_RUN) points)
+STATS_POINTS  := $(basename $(notdir $(wildcard $(STATS_CONST)/*.txt)))
 STATS_RTL     := $(STATS_BUILD)/rtl
 STATS_RESULTS := $(foreach p,$(STATS_POINTS),$(STATS_RTL)/$(p)/result.json)
 
@@ -37,7 +38,7 @@ stats-model:
 # A point whose run fails leaves no result, and the report counts it as a
 # failure, so the remaining points still run.
 stats-rtl:
-	-$(MAKE) -k -j$(STATS_JOBS) stats-rtl-points
+	-$(MAKE) -f $(firstword $(MAKEFILE_LIST)) -k -j$(STATS_JOBS) stats-rtl-points
 	$(STATS_RUN) report --source rtl --out $(STATS_RTL)
 
 stats-rtl-points: $(STATS_RESULTS)
