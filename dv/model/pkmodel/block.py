@@ -1,14 +1,10 @@
 # =============================================================================
 # block.py : transaction-level model of the whole detector block
 # =============================================================================
-from . import regs
+from . import readings, regs
 from .arith import POW_MAX, levels
 from .detector import DetectorSet, detect_sweep
 from .timing import P, SLOT, Ambiguous, Thread, barrier, before, order
-
-
-class SpecGap(Exception):
-    """The stimulus reaches a case that the specification leaves open."""
 
 
 class History:
@@ -102,7 +98,8 @@ class Block:
         self.drop_len = 0
         self.long_count = 0
         self.long_group = None
-        self.overrun_pending = False
+        self.held_flags = 0
+        self.observed = []
         self.groups = []
         self.completed = []
 
@@ -125,6 +122,25 @@ class Block:
         self.last[thread.name] = e
         return e
 
+    def _observe(self, event, outcome):
+        """Outcome of an event that depends on another thread's history.
+
+        The outcome is taken now and taken again by verify() once every
+        event is known, so that an event written later that changes it (or
+        is unordered with it) is caught.
+        """
+        value = outcome()
+        self.observed.append((event, value, outcome))
+        return value
+
+    def verify(self):
+        for event, value, outcome in self.observed:
+            if outcome() != value:
+                raise Ambiguous("outcome at %r changed by a later event" % event)
+
+    def _commits_before(self, e):
+        return tuple(k for k, c in enumerate(self.commits) if order(c.request, e) < 0)
+
     def _count(self, addr, event):
         self.counts[addr].append(event)
 
@@ -134,7 +150,7 @@ class Block:
     def pending_at(self, event):
         """Commit record pending at an event, or None."""
         for c in self.commits:
-            if c.copy is c.request:
+            if c.copy is c.request or c.request is event:
                 continue
             if order(c.request, event) > 0:
                 continue
@@ -195,10 +211,13 @@ class Block:
             self._irq(regs.IRQ_LENGTH, e)
             self._end_sweep(e)
 
+        self._observe(e, lambda: (self.enable.at(e), self.length.at(e),
+                                  self._commits_before(e)))
         if not enabled:
             self._drop_sweep(e)
             return
-        if no_trig:
+        overrun = self.group is None and not self._bank_free(e)
+        if no_trig and not (overrun and readings.NO_TRIG_ON_OVERRUN == "silent"):
             self._count(regs.CNT_PROTO, e)
             self._irq(regs.IRQ_PROTO, e)
 
@@ -208,12 +227,10 @@ class Block:
             self.pos = 0
             return
 
-        if not self._bank_free(e):
-            if no_trig:
-                raise SpecGap("header without trigger that overruns")
+        if overrun:
             self._count(regs.CNT_OVERRUN, e)
             self._irq(regs.IRQ_OVERRUN, e)
-            self.overrun_pending = True
+            self.held_flags |= regs.FLAG_OVERRUN
             self._drop_sweep(e)
             return
 
@@ -233,9 +250,9 @@ class Block:
         if tagged:
             commit.group = g
             g.flags |= regs.FLAG_COMMIT
-        if self.overrun_pending:
-            g.flags |= regs.FLAG_OVERRUN
-            self.overrun_pending = False
+        g.held = self.held_flags
+        g.flags |= self.held_flags
+        self.held_flags = 0
         if no_trig:
             g.flags |= regs.FLAG_NO_TRIG
         self.groups.append(g)
@@ -249,15 +266,15 @@ class Block:
         self.drop_len = self.length.at(e)
 
     def _bank_free(self, e):
+        return self._observe(e, lambda: self._banks_free_at(e))
+
+    def _banks_free_at(self, e):
         busy = 0
         for g in self.groups:
-            if g.discarded:
-                free = g.free_event
-            else:
-                free = g.release
-            if free is None:
-                busy += 1
-            elif order(free, e) > 0:
+            if g.start is e or order(g.start, e) > 0:
+                continue
+            free = g.free_event if g.discarded else g.release
+            if free is None or order(free, e) > 0:
                 busy += 1
         return busy < 2
 
@@ -271,6 +288,8 @@ class Block:
 
         if self.group is not None and self.sweep_open:
             g = self.group
+            if len(self.enable.entries) > 1:
+                self._observe(e, lambda: self.enable.at(e))
             total = g.power[self.pos] + power
             if total > POW_MAX:
                 total = POW_MAX
@@ -297,7 +316,7 @@ class Block:
             self.drop_pos += 1
             if tlast or self.drop_pos >= self.drop_len:
                 self.drop = None
-        elif self.enable.at(e):
+        elif self._observe(e, lambda: self.enable.at(e)):
             self._count(regs.CNT_PROTO, e)
             self._irq(regs.IRQ_PROTO, e)
 
@@ -305,9 +324,10 @@ class Block:
         if self.long_count == 0:
             return
         g = self.long_group
-        if g.seq is not None:
-            raise SpecGap("LONG on the last sweep of a group")
-        g.flags |= regs.FLAG_LONG
+        if g.seq is None:
+            g.flags |= regs.FLAG_LONG
+        elif readings.LONG_ON_FINAL_SWEEP == "next":
+            self.held_flags |= regs.FLAG_LONG
         self._count(regs.CNT_LENGTH, e)
         self._irq(regs.IRQ_LENGTH, e)
 
@@ -430,7 +450,7 @@ class Block:
         if addr not in regs.MAPPED or addr in regs.READ_ONLY or strb != 0xF:
             return 1
         if addr in regs.SHADOW:
-            if self.pending_at(e) is not None:
+            if self._observe(e, lambda: self.pending_at(e) is not None):
                 return 1
             legal, value = regs.write_check(addr, data)
             if not legal:
@@ -456,9 +476,9 @@ class Block:
             self._discard(e)
         self.enable.add(e, enable)
         self.hold.add(e, (value >> 2) & 1)
-        if not value & 2 or self.pending_at(e) is not None:
+        if not value & 2 or self._observe(e, lambda: self.pending_at(e) is not None):
             return
-        if self._idle_at(e):
+        if self._observe(e, lambda: self._idle_at(e)):
             snapshot = dict(self.shadow)
             c = Commit(e, snapshot, None)
             c.copy = e
@@ -470,21 +490,33 @@ class Block:
             self.commits.append(Commit(e, dict(self.shadow), dict(self.next_set)))
 
     def _idle_at(self, e):
-        if self.group is not None:
-            order(self.group.start, e)
-            return False
         for g in self.groups:
-            if g.discarded:
+            if order(g.start, e) > 0:
                 continue
-            if order(g.end, e) > 0:
+            if g.discarded:
+                if g.free_event is e or order(g.free_event, e) > 0:
+                    return False
+            elif g.end is None or order(g.end, e) > 0:
                 return False
         return True
 
+    def _open_at(self, e):
+        for g in self.groups:
+            if order(g.start, e) > 0:
+                continue
+            if g.discarded and g.free_event is not e and order(g.free_event, e) < 0:
+                continue
+            if g.seq is not None and order(g.complete, e) < 0:
+                continue
+            return g
+        return None
+
     def _discard(self, e):
         g = self.group
+        if self._observe(e, lambda: self._open_at(e)) is not g:
+            raise Ambiguous("discard at %r races the open group" % e)
         if g is None:
             return
-        order(g.start, e)
         g.discarded = True
         g.free_event = e
         self.group = None
@@ -496,8 +528,8 @@ class Block:
         if g.tag is not None:
             g.tag.group = None
             self.next_set = dict(g.tag.previous)
-        if g.flags & regs.FLAG_OVERRUN:
-            raise SpecGap("discarded group carried OVERRUN")
+        if readings.HELD_FLAGS_ON_DISCARD == "pass":
+            self.held_flags |= g.held
 
     def poll_commit_done(self):
         self.apb.advance(P["access"] - 1)
@@ -507,6 +539,7 @@ class Block:
                 raise Ambiguous("poll on a commit whose group is not complete")
             self.apb.join(last.copy, 3)
         e = self._event(self.apb, "poll commit")
+        self._observe(e, lambda: self.pending_at(e) is None)
         self.apb.advance(1)
         self.apb_lines.append("P %03x %08x %08x" % (regs.CTRL, 2, 0))
         return e
@@ -518,7 +551,8 @@ class Block:
         live = [g for g in self.groups if not g.discarded]
         if live:
             self.apb.join(live[-1].end, 3)
-        self._event(self.apb, "poll idle")
+        e = self._event(self.apb, "poll idle")
+        self._observe(e, lambda: self._idle_at(e))
         self.apb.advance(1)
         self.apb_lines.append("P %03x %08x %08x" % (regs.STATUS, 0x1F, 0))
 
@@ -530,6 +564,8 @@ class Block:
             self.apb_lines.append("R %03x %08x %08x 1" % (addr, 0, 0))
             return None
         value, known = self._read(addr, e)
+        if addr not in regs.SHADOW:
+            self._observe(e, lambda: self._read(addr, e))
         mask &= known
         self.apb_lines.append("R %03x %08x %08x 0" % (addr, value & mask, mask))
         return value

@@ -139,6 +139,7 @@ class Case:
     # Files
     # -------------------------------------------------------------------------
     def write(self, outdir):
+        self.model.verify()
         self.model.end()
         os.makedirs(outdir, exist_ok=True)
 

@@ -22,8 +22,8 @@ SLOT = 8
 UNKNOWNS = {
     "ready": (1, 8),        # last beat to bank ready
     "start": (1, 4),        # bank ready to sweep start
-    "prologue": (32, 40),   # sweep start to slot 0
-    "decision": (24, 72),   # slot start to its decision
+    "prologue": (32, 32),   # sweep start to slot 0
+    "decision": (53, 53),   # slot start to its decision
     "release": (0, 1),      # bank freed early (last read) or at the last decision
     "slip": (0, 1),         # input phase at the start of a run of beats
     "access": (2, 3),       # APB access length

@@ -1,8 +1,9 @@
 # =============================================================================
 # test_block.py : trigger, commit, error and merge rules of the block model
 # =============================================================================
+import pytest
 
-from pkmodel import regs
+from pkmodel import readings, regs
 from pkmodel.block import Block
 from pkmodel.case import Case
 from pkmodel.report import ReportQueues
@@ -184,3 +185,76 @@ def test_refused_writes():
     assert b.write(regs.OFF_CA_FULL, 5, strb=0x3) == 1
     assert b.shadow[regs.OFF_CA_FULL] == 0
     assert b.shadow[regs.DET_CFG] == regs.det_cfg(regs.CA, 0, 2, 18, 9, 17)
+
+
+# -----------------------------------------------------------------------------
+# Open readings
+# -----------------------------------------------------------------------------
+@pytest.mark.parametrize("reading", ["next", "drop"])
+def test_long_on_final_sweep(monkeypatch, reading):
+    monkeypatch.setattr(readings, "LONG_ON_FINAL_SWEEP", reading)
+    b = enabled_block()
+    b.trig_pulse()
+    send(b, 64, tlast=False)         # group 0 complete at the 64th sample
+    for k in range(3):
+        b.sample(5, 5, tlast=(k == 2))
+    b.trig_pulse()
+    send(b, 64)
+    assert not summary(b, 0)["flags"] & regs.FLAG_LONG
+    assert bool(summary(b, 1)["flags"] & regs.FLAG_LONG) == (reading == "next")
+    b.barrier("end")
+    b.apb_wait(1)
+    b.read(regs.CNT_LENGTH)
+    assert b.apb_lines[-1].split()[2] == "00000001"
+
+
+def fill_banks(b, m=1):
+    """Two groups that hold both banks, then an overrunning header."""
+    for k in range(2 * m):
+        b.trig_pulse()
+        send(b, 64, azim=k)
+    b.gap(4)
+    b.header(9)                      # no trigger, no free bank
+    for k in range(64):
+        b.sample(5, 5, tlast=(k == 63))
+
+
+@pytest.mark.parametrize("reading", ["count", "silent"])
+def test_overrun_header_without_trigger(monkeypatch, reading):
+    monkeypatch.setattr(readings, "NO_TRIG_ON_OVERRUN", reading)
+    b = enabled_block()
+    fill_banks(b)
+    b.stim_wait(1)
+    b.trig_pulse()
+    send(b, 64, azim=3)
+    flags = summary(b, 2)["flags"]
+    assert flags & regs.FLAG_OVERRUN and not flags & regs.FLAG_NO_TRIG
+    b.barrier("end")
+    b.apb_wait(2)
+    b.read(regs.CNT_PROTO)
+    b.read(regs.CNT_OVERRUN)
+    assert b.apb_lines[-2].split()[2] == ("00000001" if reading == "count" else "00000000")
+    assert b.apb_lines[-1].split()[2] == "00000001"
+
+
+@pytest.mark.parametrize("reading", ["pass", "lose"])
+def test_discarded_group_with_overrun(monkeypatch, reading):
+    monkeypatch.setattr(readings, "HELD_FLAGS_ON_DISCARD", reading)
+    b = enabled_block()
+    b.write(regs.INTEG, 2)
+    b.write(regs.CTRL, 3)
+    b.barrier("m2")
+    fill_banks(b, 2)
+    b.stim_wait(1)
+    b.trig_pulse()
+    send(b, 64, azim=4)              # first sweep of a group that carries OVERRUN
+    b.barrier("off")
+    b.write(regs.CTRL, 0)
+    b.write(regs.CTRL, 1)
+    b.barrier("on")
+    for k in range(2):
+        b.trig_pulse()
+        send(b, 64, azim=5 + k)
+    flags = summary(b, 2)["flags"]
+    assert bool(flags & regs.FLAG_OVERRUN) == (reading == "pass")
+    b.verify()

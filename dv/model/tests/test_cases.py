@@ -10,6 +10,7 @@ QUICK = sorted(set(cases.CASES) - {"ca_family", "reset_defaults", "timing_4096"}
 
 def check_files(case):
     model = case.model
+    model.verify()
     decisions = [line.split() for line in model.dec_lines]
     records = [line.split() for line in model.rpt_lines]
     hits = {}

@@ -1,0 +1,31 @@
+# =============================================================================
+# readings.py : choices where the specification is still open
+# =============================================================================
+# Each constant selects one reading of a case that the interface
+# specification does not settle yet. The block model reads them here only.
+
+# -----------------------------------------------------------------------------
+# LONG on the final sweep of a group
+# -----------------------------------------------------------------------------
+# The group is complete and queued at its L-th sample, so the dropped run-on
+# beats come too late for its own descriptor. CNT_LENGTH and IRQ LENGTH count
+# the run-on in every reading.
+#   "next"  LONG is held and ORed into the next group that starts, like OVERRUN
+#   "drop"  no summary carries LONG
+LONG_ON_FINAL_SWEEP = "next"
+
+# -----------------------------------------------------------------------------
+# Header without a trigger that also finds no free bank
+# -----------------------------------------------------------------------------
+#   "count"   CNT_PROTO and IRQ PROTO as for any header without a trigger,
+#             and the NO_TRIG flag is lost with the dropped sweep
+#   "silent"  only the overrun is counted
+NO_TRIG_ON_OVERRUN = "count"
+
+# -----------------------------------------------------------------------------
+# A group that took a held flag (OVERRUN, or LONG under "next") is discarded
+# -----------------------------------------------------------------------------
+#   "pass"  the held flags pass to the next group that starts, as the commit
+#           tag does
+#   "lose"  the flags go with the discarded group
+HELD_FLAGS_ON_DISCARD = "pass"
