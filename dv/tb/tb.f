@@ -1,0 +1,5 @@
++incdir+rtl/include
+dv/tb/tb_pkg.sv
+dv/tb/tb_lane.sv
+dv/tb/tb.sv
+dv/checkers/pk_cfar_port_chk.sv
