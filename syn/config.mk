@@ -1,0 +1,58 @@
+# =============================================================================
+# config.mk : layout settings for the stock flow on IHP SG13G2
+# =============================================================================
+# The netlist comes from the project's synthesis step. PNR_TOP names the
+# block or unit laid out, all from this file and pk_cfar.sdc.
+
+SYN_DIR := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
+
+PNR_TOP     ?= pk_ing
+PNR_NETLIST ?= $(error PNR_NETLIST must name the synthesized netlist)
+
+export DESIGN_NAME         = $(PNR_TOP)
+export DESIGN_NICKNAME     = $(PNR_TOP)
+export PLATFORM            = ihp-sg13g2
+export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
+export SDC_FILE            = $(SYN_DIR)/pk_cfar.sdc
+
+# -----------------------------------------------------------------------------
+# Corners and SRAM macros
+# -----------------------------------------------------------------------------
+SRAM_DIR   = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
+SRAM_CELLS = RM_IHPSG13_1P_4096x16_c3_bm_bist RM_IHPSG13_1P_4096x8_c3_bm_bist
+
+export CORNERS              = slow fast
+export ADDITIONAL_LEFS      = $(foreach m,$(SRAM_CELLS),$(SRAM_DIR)/lef/$(m).lef)
+export ADDITIONAL_SLOW_LIBS = $(foreach m,$(SRAM_CELLS),$(SRAM_DIR)/lib/$(m)_slow_1p08V_125C.lib)
+export ADDITIONAL_FAST_LIBS = $(foreach m,$(SRAM_CELLS),$(SRAM_DIR)/lib/$(m)_fast_1p32V_m55C.lib)
+export ADDITIONAL_TYP_LIBS  = $(foreach m,$(SRAM_CELLS),$(SRAM_DIR)/lib/$(m)_typ_1p20V_25C.lib)
+export ADDITIONAL_GDS       = $(foreach m,$(SRAM_CELLS),$(SRAM_DIR)/gds/$(m).gds)
+
+export HOLD_SLACK_MARGIN    = 0.2
+
+# -----------------------------------------------------------------------------
+# Floorplan
+# -----------------------------------------------------------------------------
+# Units with the sweep buffer get a fixed die holding two rows of macros, one
+# per bank, with the logic in the channel between them and to their right.
+ifneq ($(filter pk_cfar pk_ing,$(PNR_TOP)),)
+export DIE_AREA            = 0 0 1500 1560
+export CORE_AREA           = 20 20 1480 1540
+export MACRO_PLACEMENT_TCL = $(SYN_DIR)/macro_place.tcl
+export MACRO_PLACE_HALO    = 40 40
+else
+export CORE_UTILIZATION    = 45
+export CORE_ASPECT_RATIO   = 1
+endif
+
+export PLACE_DENSITY       = 0.60
+export PDN_TCL             = $(SYN_DIR)/pdn.tcl
+
+# Resets reach thousands of flops unbuffered until repair after placement,
+# so the steps before it time data pins only.
+export PRE_FLOORPLAN_TCL            = $(SYN_DIR)/data_timing.tcl
+export PRE_GLOBAL_PLACE_SKIP_IO_TCL = $(SYN_DIR)/data_timing.tcl
+export PRE_IO_PLACEMENT_TCL         = $(SYN_DIR)/data_timing.tcl
+export PRE_GLOBAL_PLACE_TCL         = $(SYN_DIR)/data_timing.tcl
+
+export USE_FILL = 1
