@@ -223,7 +223,7 @@ module pk_cfar_port_chk #(
   else $error("port: sweep sequence %0d does not follow %0d", dec_seq, last_seq);
 
   a_dec_bounds :
-  assert property (disable iff (!rst_n) dec_valid |-> dec_depth <= WIN_MAX && dec_range < BUF_DEPTH)
+  assert property (disable iff (!rst_n) dec_valid |-> 32'(dec_depth) <= WIN_MAX && 32'(dec_range) < BUF_DEPTH)
   else $error("port: dec_depth %0d or dec_range %0d out of range", dec_depth, dec_range);
 
   a_dec_known :

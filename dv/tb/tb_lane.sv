@@ -168,6 +168,9 @@ module tb_lane #(
   int         lat_idle_count;
   int         lat_busy_count;
   int         lat_varied;
+  longint     prev_dec_cycle;
+  int         spacing_min;
+  int         spacing_max;
 
   assign trig = trig_pulse | (beat_trig & s_axis_tvalid & s_axis_tready);
   assign pprot = 3'b000;
@@ -383,6 +386,9 @@ module tb_lane #(
     lat_idle_count  = 0;
     lat_busy_count  = 0;
     lat_varied      = 0;
+    prev_dec_cycle  = -1;
+    spacing_min     = 1 << 30;
+    spacing_max     = 0;
   endtask
 
   task automatic idle_ports();
@@ -508,6 +514,8 @@ module tb_lane #(
     if (lat_varied != 0) fail("timing: hand-over latency varied");
     if (lat_idle_count > 0)
       $display("TIMING %s latency_complete_to_first=%0d over %0d sweeps", tag, lat_idle, lat_idle_count);
+    if (spacing_max > 0)
+      $display("TIMING %s spacing_min=%0d spacing_max=%0d", tag, spacing_min, spacing_max);
     if (lat_busy_count > 0)
       $display("TIMING %s latency_last_to_first=%0d over %0d back-to-back sweeps", tag, lat_busy,
                lat_busy_count);
@@ -534,7 +542,7 @@ module tb_lane #(
   endtask
 
   task automatic wait_group(input int seq);
-    while (!last_seen.exists(seq & 16'hFFFF)) @(posedge clk);
+    while (!last_seen.exists(seq & 32'hFFFF)) @(posedge clk);
   endtask
 
   // ===========================================================================
@@ -764,10 +772,10 @@ module tb_lane #(
       logic stall_now;
       stall_now = stalling;
       if (stall_from >= 0 && dec_valid && dec_first && dec_seq == stall_from[15:0]) stall_now = 1'b1;
-      if (stall_until >= 0 && last_seen.exists(stall_until & 16'hFFFF)) stall_now = 1'b0;
+      if (stall_until >= 0 && last_seen.exists(stall_until & 32'hFFFF)) stall_now = 1'b0;
       stalling  <= stall_now;
       rng_state  = next_random(rng_state);
-      m_axis_tready <= !stall_now && !sink_hold && (rng_state % 100) < ready_pct;
+      m_axis_tready <= !stall_now && !sink_hold && (rng_state % 100) < 64'(ready_pct);
     end
   end
 
@@ -826,7 +834,7 @@ module tb_lane #(
                        context_text()));
       end else begin
         exp = dec_q[dec_pos];
-        if (seen.seq != (exp.seq & 16'hFFFF) || seen.range != exp.range || seen.hit != exp.hit ||
+        if (seen.seq != (exp.seq & 32'hFFFF) || seen.range != exp.range || seen.hit != exp.hit ||
             seen.level != exp.level || seen.threshold != exp.threshold || seen.depth != exp.depth ||
             seen.first != exp.first || seen.last != exp.last)
           fail($sformatf("decision mismatch at dec_exp line %0d: expected %s, seen %s %s", exp.line,
@@ -834,6 +842,11 @@ module tb_lane #(
         dec_pos = dec_pos + 1;
       end
       dec_seen = dec_seen + 1;
+      if (!dec_first && prev_dec_cycle >= 0) begin
+        if (int'(longint'(cycle) - prev_dec_cycle) < spacing_min) spacing_min = int'(longint'(cycle) - prev_dec_cycle);
+        if (int'(longint'(cycle) - prev_dec_cycle) > spacing_max) spacing_max = int'(longint'(cycle) - prev_dec_cycle);
+      end
+      prev_dec_cycle = longint'(cycle);
       if (dec_first) note_first(int'(dec_seq));
       if (dec_last) begin
         last_seen[int'(dec_seq)] = 1;
@@ -881,7 +894,7 @@ module tb_lane #(
     duration = longint'(cycle) - start_ref_cycle[seq];
     $display("TIMING %s seq=%0d cells=%0d complete_to_first=%0d complete_to_last=%0d", tag, seq, cells,
              first_dec_cycle[seq] - start_ref_cycle[seq], duration);
-    if (sweep_budget > 0 && cells == BUF_DEPTH && duration > sweep_budget)
+    if (sweep_budget > 0 && cells == BUF_DEPTH && duration > longint'(sweep_budget))
       fail($sformatf("timing: seq %0d sweep of %0d cells took %0d cycles, budget %0d", seq, cells,
                      duration, sweep_budget));
   endfunction
@@ -945,7 +958,7 @@ module tb_lane #(
       // detection record
       for (int i = rpt_pos; i < rpt_q.size(); i++) begin
         if (rpt_q[i].summary && !rpt_q[i].absent) break;
-        if (!rpt_q[i].summary && (rpt_q[i].seq & 16'hFFFF) == seq && rpt_q[i].range == int'(b0[55:44])) begin
+        if (!rpt_q[i].summary && (rpt_q[i].seq & 32'hFFFF) == seq && rpt_q[i].range == int'(b0[55:44])) begin
           found = i;
           break;
         end
@@ -966,7 +979,7 @@ module tb_lane #(
           break;
         end
       end
-      if (found < 0 || (rpt_q[found].seq & 16'hFFFF) != seq) begin
+      if (found < 0 || (rpt_q[found].seq & 32'hFFFF) != seq) begin
         fail($sformatf("unexpected summary seq %0d, next expected %s %s", seq, head_text(),
                        context_text()));
         return;

@@ -1,0 +1,25 @@
+#!/bin/sh
+# =============================================================================
+# run_case.sh : run one testbench simulation and judge its log
+# =============================================================================
+# Usage: run_case.sh LOG COMMAND [ARGS...]
+# The run passes only with exit status 0 and a final "TB PASS" line.
+
+log=$1
+shift
+mkdir -p "$(dirname "$log")"
+
+"$@" >"$log" 2>&1
+status=$?
+
+summary=$(grep '^TB \(PASS\|FAIL\)' "$log" | tail -n 1)
+[ -n "$summary" ] || summary="TB FAIL no summary line"
+echo "$summary"
+grep '^RESET ' "$log"
+
+if [ "$status" -ne 0 ] || [ "${summary#TB PASS}" = "$summary" ]; then
+    grep -m 8 -i 'error\|fatal' "$log" | sed 's/^/    /'
+    echo "    exit status $status, log $log"
+    exit 1
+fi
+exit 0

@@ -1,0 +1,136 @@
+# =============================================================================
+# tb.mk : top-level testbench and timing targets
+# =============================================================================
+# Every run goes through run_case.sh, which passes it only on exit status 0
+# and a final "TB PASS" line. The simulator runs come from sim_run and
+# sim_run_random in the tools include.
+
+BUILD_DIR     ?= build
+PYTHON        ?= python3
+VERILATOR     ?= verilator
+SIM_VERILATOR ?= $(VERILATOR) --binary --timing --assert --build-jobs 0
+RTL_F         ?= rtl/pk_cfar.f
+
+TB_DIR      := dv/tb
+TB_OUT      := $(BUILD_DIR)/tb
+TB_CASE_DIR := $(TB_OUT)/cases
+TB_LOG_DIR  := $(TB_OUT)/logs
+TB_SEED     ?= 1
+
+# -----------------------------------------------------------------------------
+# Selection
+# -----------------------------------------------------------------------------
+TB_SIMS          ?= verilator sim
+TB_CASES         ?= $(shell $(PYTHON) dv/model/gen_case.py list)
+TB_RESET_TESTS   := reset_input reset_detect reset_sink
+TB_RESET_CASE    ?= reset_defaults
+TB_RANDOM_CASES  ?= smoke_ca reset_defaults
+TB_TIMING_CASES  ?= timing_4096 smoke_ca ca_family acosd_accad excision review_edges
+TB_TIMING_SIM    ?= sim
+TB_SWEEP_BUDGET  := 33000
+TEST             ?= case
+
+TB_SOURCES := $(wildcard $(TB_DIR)/*.sv dv/checkers/pk_cfar_port_chk.sv) $(TB_DIR)/tb.f \
+              $(wildcard rtl/*.v rtl/*/*.v rtl/include/*.vh) $(RTL_F)
+TB_MODEL   := $(wildcard dv/model/*.py dv/model/pkmodel/*.py)
+
+.PHONY: test-top test-case timing tb-cases tb-build
+
+# -----------------------------------------------------------------------------
+# Builds and cases
+# -----------------------------------------------------------------------------
+# One Verilator binary per instance count, 1 or 4.
+$(TB_OUT)/vl%/Vtb: $(TB_SOURCES)
+	$(SIM_VERILATOR) -Mdir $(TB_OUT)/vl$* -f $(RTL_F) -f $(TB_DIR)/tb.f --top-module tb \
+	    -GINSTANCES=$* --x-assign unique --x-initial unique -o Vtb >$(TB_OUT)/vl$*.log 2>&1 \
+	    || { tail -n 20 $(TB_OUT)/vl$*.log; exit 1; }
+
+tb-build: $(TB_OUT)/vl1/Vtb
+
+$(TB_CASE_DIR)/%.stamp: $(TB_MODEL)
+	rm -rf $(TB_CASE_DIR)/$* && mkdir -p $(TB_CASE_DIR)
+	$(PYTHON) dv/model/gen_case.py $* $(TB_CASE_DIR)/$* --seed $(TB_SEED)
+	touch $@
+
+tb-cases: $(foreach c,$(TB_CASES),$(TB_CASE_DIR)/$(c).stamp)
+
+# -----------------------------------------------------------------------------
+# One run
+# -----------------------------------------------------------------------------
+# $(call tb_one,SIM,TEST,CASE,RANDOM,PLUSARGS) with SIM verilator or sim and
+# RANDOM empty or "_random" for a random initial state in pk_cfar.
+tb_one = dir=$(TB_CASE_DIR)/$(3); \
+    inst=$$(awk '$$1 == "instances" { print $$2 }' $$dir/params.txt); \
+    plus="+case=$$dir +seed=$(TB_SEED) +test=$(2) $(5)"; \
+    log=$(TB_LOG_DIR)/$(1)$(4)_$(2)_$(3).log; \
+    printf '%-17s ' "$(1)$(4)"; \
+    if [ "$(1)" = verilator ]; then \
+        $(MAKE) --no-print-directory -s $(TB_OUT)/vl$$inst/Vtb && \
+        $(TB_DIR)/run_case.sh $$log $(TB_OUT)/vl$$inst/Vtb $$plus +verilator+seed+$(TB_SEED) \
+            +verilator+error+limit+20 $(if $(4),+verilator+rand+reset+2); \
+    else \
+        $(TB_DIR)/run_case.sh $$log $(call $(if $(4),sim_run_random,sim_run),-f $(RTL_F) -f $(TB_DIR)/tb.f -GINSTANCES=$$inst,tb,$(TB_SEED),$$plus,pk_cfar); \
+    fi
+
+tb_sim_check = $(if $(filter sim,$(TB_SIMS) $(TB_TIMING_SIM)),$(if $(sim_run),,$(error sim_run is not defined, include the tools make file)))
+
+# -----------------------------------------------------------------------------
+# Every case, the reset tests and random initial state
+# -----------------------------------------------------------------------------
+test-top: tb-cases $(if $(filter verilator,$(TB_SIMS)),tb-build)
+	$(tb_sim_check)
+	@failed=0; runs=0; \
+	for c in $(TB_CASES); do for s in $(TB_SIMS); do \
+	    runs=$$((runs + 1)); { $(call tb_one,$$s,case,$$c,,); } || failed=$$((failed + 1)); \
+	done; done; \
+	for t in $(TB_RESET_TESTS); do for s in $(TB_SIMS); do \
+	    runs=$$((runs + 1)); { $(call tb_one,$$s,$$t,$(TB_RESET_CASE),,); } || failed=$$((failed + 1)); \
+	done; done; \
+	for c in $(TB_RANDOM_CASES); do for s in $(TB_SIMS); do \
+	    runs=$$((runs + 1)); { $(call tb_one,$$s,case,$$c,_random,); } || failed=$$((failed + 1)); \
+	done; done; \
+	echo "test-top: $$((runs - failed)) of $$runs runs passed"; \
+	[ $$failed -eq 0 ]
+
+# make test-case CASE=name [TEST=reset_input] [TB_SIMS=sim]
+test-case: $(TB_CASE_DIR)/$(CASE).stamp
+	$(tb_sim_check)
+	@$(if $(CASE),,echo "test-case: give CASE=name"; exit 1;) \
+	failed=0; \
+	for s in $(TB_SIMS); do { $(call tb_one,$$s,$(TEST),$(CASE),,); } || failed=1; done; \
+	[ $$failed -eq 0 ]
+
+# -----------------------------------------------------------------------------
+# Sweep duration and decision latency
+# -----------------------------------------------------------------------------
+# The duration is measured from the input beat that completes the group, so
+# it bounds the time from the bank hand-over. The latency from that beat to
+# the first decision, and from a last decision to the next sweep's first, must
+# each be one value across every sweep and case.
+timing: $(foreach c,$(TB_TIMING_CASES),$(TB_CASE_DIR)/$(c).stamp) \
+        $(if $(filter verilator,$(TB_TIMING_SIM)),tb-build)
+	$(tb_sim_check)
+	@failed=0; \
+	for c in $(TB_TIMING_CASES); do \
+	    { $(call tb_one,$(TB_TIMING_SIM),case,$$c,,+sweep_budget=$(TB_SWEEP_BUDGET)); } || failed=1; \
+	done; \
+	logs="$(foreach c,$(TB_TIMING_CASES),$(TB_LOG_DIR)/$(TB_TIMING_SIM)_case_$(c).log)"; \
+	awk -v budget=$(TB_SWEEP_BUDGET) ' \
+	    /^TIMING .* cells=4096 / { for (i = 3; i <= NF; i++) { split($$i, kv, "="); f[kv[1]] = kv[2] } \
+	        if (FILENAME ~ /_timing_4096\.log$$/) { full++; if (f["complete_to_last"] > worst) worst = f["complete_to_last"] } } \
+	    /latency_complete_to_first=/ { split($$3, kv, "="); idle[kv[2]]++ } \
+	    /latency_last_to_first=/ { split($$3, kv, "="); busy[kv[2]]++ } \
+	    /spacing_min=/ { split($$3, lo, "="); split($$4, hi, "="); \
+	        if (smin == "" || lo[2] + 0 < smin) smin = lo[2] + 0; if (hi[2] + 0 > smax) smax = hi[2] + 0 } \
+	    END { status = 0; \
+	        if (full == 0) { print "timing: no 4096-cell sweep measured in timing_4096"; status = 1 } \
+	        else printf "timing: sweep of 4096 cells, %d cycles from the completing beat to the last decision (budget %d)\n", worst, budget; \
+	        if (worst > budget) status = 1; \
+	        n = 0; for (v in idle) { n++; printf "timing: completing beat to first decision %d cycles (%d cases)\n", v, idle[v] } \
+	        if (n != 1) { print "timing: latency from the completing beat varies or was not measured"; status = 1 } \
+	        n = 0; for (v in busy) { n++; printf "timing: last decision to next first decision %d cycles (%d cases)\n", v, busy[v] } \
+	        if (n > 1) { print "timing: back-to-back latency varies"; status = 1 } \
+	        printf "timing: decision spacing %s to %s cycles within a sweep\n", smin, smax; \
+	        if (smin != 8 || smax != 8) status = 1; \
+	        exit status }' $$logs || failed=1; \
+	[ $$failed -eq 0 ]
