@@ -544,6 +544,20 @@ class Block:
         self.apb_lines.append("P %03x %08x %08x" % (regs.CTRL, 2, 0))
         return e
 
+    def poll_tagged(self):
+        """Poll STATUS until the pending commit's tag is on a started group."""
+        self.apb.advance(P["access"] - 1)
+        commit = self.commits[-1] if self.commits else None
+        if commit is None or commit.copy is commit.request or commit.group is None:
+            raise Ambiguous("poll for a tag that no started group carries")
+        self.apb.join(commit.group.start, 3)
+        e = self._event(self.apb, "poll tagged")
+        if self._observe(e, lambda: self._commit_bits(e)) != 0x40:
+            raise Ambiguous("tag poll at %r misses the tagged window" % e)
+        self.apb.advance(1)
+        self.apb_lines.append("P %03x %08x %08x" % (regs.STATUS, 0x60, 0x40))
+        return e
+
     def poll_idle(self):
         if self.group is not None:
             raise Ambiguous("idle poll while a group is open")
@@ -671,9 +685,13 @@ class Block:
         if in_flight:
             known &= ~0xF
         value |= int(busy) << 4
-        commit = self.pending_at(e)
-        if commit is not None:
-            tagged = commit.group is not None and order(commit.group.start, e) < 0
-            value |= 1 << (6 if tagged else 5)
+        value |= self._commit_bits(e)
         value |= self.hold.at(e) << 7
         return value, known
+
+    def _commit_bits(self, e):
+        commit = self.pending_at(e)
+        if commit is None:
+            return 0
+        tagged = commit.group is not None and order(commit.group.start, e) < 0
+        return 1 << (6 if tagged else 5)

@@ -1,10 +1,13 @@
 # =============================================================================
 # cases.py : named test cases
 # =============================================================================
+import math
+
 import numpy as np
 
 from . import regs, stimulus
 from .case import NOISE, Case
+from .detector import DetectorSet
 from .timing import Ambiguous
 
 CA, GO, SO, OS, ACOSD, ACCAD, EXC = range(7)
@@ -621,6 +624,285 @@ def excision(seed):
     return c
 
 
+# -----------------------------------------------------------------------------
+# excision_paper
+# -----------------------------------------------------------------------------
+# C0 of "Adaptive CFAR Processor For Nonhomogeneous Environments" (Sections
+# II, V and VI) is a difference of integrated log video. There the square-law
+# output x of each pulse passes a log amplifier z = a log10(x) + b with
+# a = 0.8, and M such pulses are summed, so the integrated sample is
+# Z = a sum(log10 x) + M b. Its spread grows with M (Section VI.C), which
+# rules out a mean, and b cancels in B_E - V_G = C0. Scaling every pulse
+# power by s moves Z by a M log10(s) and the block's level (1024 log2 of the
+# power summed over the M sweeps) by 1024 log2(s), so the same threshold ratio
+# s = 10^(C0 / (a M)) is
+#     C0 code = round(1024 C0 / (a M log10 2)),
+# 1196 for C0 = 2.25 at M = 8 and 797 for C0 = 3.00 at M = 16. The two
+# integrators differ (sum of logs against log of the sum), so the excision
+# probability at a given C0 differs from the paper's figures.
+PAPER_LOG_SLOPE = 0.8
+PAPER_CNR_DB = 5.0
+
+
+def paper_c0(c0, m):
+    return int(round(1024 * c0 / (PAPER_LOG_SLOPE * m * math.log10(2.0))))
+
+
+class PaperPoint:
+    """A design point of the excision paper in the block's units.
+
+    gam and go are the full-row and edge-row excision and GO offsets for a
+    false-alarm probability of 1e-3 in Gaussian noise, from `edge_far.py
+    calibrate` with 60,000 groups at k4m8 and 30,000 at k10m16.
+    """
+
+    def __init__(self, name, k, m, c0, length, gam, go):
+        self.name = name
+        self.n = 2 * k
+        self.k = k
+        self.m = m
+        self.c0 = paper_c0(c0, m)
+        self.length = length
+        self.gam = gam
+        self.go = go
+
+    def scalars(self):
+        out = {}
+        for delta, row in ((0, 0), (regs.EDGE_DELTA, 1)):
+            out[regs.EXC_C0_FULL + delta] = self.c0
+            out[regs.EXC_GAM_FULL + delta] = self.gam[row]
+            out[regs.OFF_GO_FULL + delta] = self.go[row]
+        return out
+
+    def config(self, mode):
+        return dict(mode=mode, n=self.n, p=self.k, kos=self.k, g=0, m=self.m,
+                    length=self.length, scalars=self.scalars())
+
+
+PAPER_POINTS = {
+    "k4m8": PaperPoint("k4m8", 4, 8, 2.25, 96, gam=(1446, 1758), go=(1435, 1709)),
+    "k10m16": PaperPoint("k10m16", 10, 16, 3.00, 200, gam=(1027, 1133), go=(1015, 1108)),
+}
+
+
+PAPER_BASE = 20 * 1024
+PAPER_STRONG = PAPER_BASE + 10 * 1024
+END_SEARCH_SEED = 5
+END_SEARCH_STEPS = [0, 512, 1024, 2048, 3072, 4096, 5120, 5632, 6144, 7168, 8192]
+
+
+def levels_to_iq(targets, m):
+    """One sweep's I and Q such that M equal sweeps integrate to the levels."""
+    targets = np.asarray(targets, dtype=np.float64)
+    power = np.where(targets > 0, 2.0 ** (targets / 1024.0) / m, 0.0)
+    i = np.rint(np.sqrt(power)).astype(np.int64)
+    return i, np.zeros_like(i)
+
+
+def excised_cells(point, targets):
+    """Cells whose window has a wholly excised subwindow."""
+    from .arith import levels
+    from .detector import detect_sweep
+    i, q = levels_to_iq(targets, point.m)
+    shadow = regs.reset_shadow()
+    shadow.update(point.scalars())
+    shadow[regs.DET_CFG] = regs.det_cfg(EXC, FWD, 0, point.n, point.k, point.k)
+    dset = DetectorSet(shadow)
+    trace = []
+    detect_sweep([int(v) for v in levels(point.m * (i * i + q * q))], dset, trace)
+    return {r for r, (_, wholly) in enumerate(trace) if wholly}
+
+
+def excision_corners(point):
+    """Levels with wholly excised subwindows at chosen cells.
+
+    The lagging subwindow is wholly excised at the first cell after the
+    start edge (a zero-power cell drags the first mean down), at a strong
+    block in mid-sweep, and twice in a row around the cell after that, where
+    the second strong cell only just clears the excision threshold so that
+    the mean taken while excision is disabled stays low. The end of the sweep
+    is a fixed-seed search for a wholly excised leading subwindow where the
+    lagging one is no longer in use.
+    """
+    k, length = point.k, point.length
+    base = [PAPER_BASE] * length
+    base[1] = 0
+    base[2:k + 2] = [PAPER_STRONG] * k
+    middle = length // 4
+    base[middle:middle + k] = [PAPER_STRONG] * k
+    twice = length // 2
+    base[twice:twice + k + 2] = [PAPER_STRONG] * (k + 2)
+    base[twice + 1] = PAPER_BASE + point.c0 + 256
+    wanted = {1, middle - 1, twice - 1, twice + 1}
+
+    rng = np.random.default_rng(END_SEARCH_SEED)
+    span = 3 * k + 2
+    for _ in range(20000):
+        targets = list(base)
+        targets[length - span:] = [PAPER_BASE + int(rng.choice(END_SEARCH_STEPS))
+                                   for _ in range(span)]
+        cells = excised_cells(point, targets)
+        if wanted <= cells and any(r >= length - k for r in cells):
+            return targets
+    raise RuntimeError("no end pattern with a wholly excised leading subwindow")
+
+
+def paper_edge_scene(c, point, rising=True):
+    """M sweeps of noise with the paper's clutter edge and two targets."""
+    length = point.length
+    edge = length // 2
+    sweeps = []
+    targets = [(length // 4, 10.0), (3 * length // 4, 10.0)]
+    for _ in range(point.m):
+        z = stimulus.gaussian(c.rng, length, NOISE)
+        clutter = stimulus.gaussian(c.rng, length, NOISE * stimulus.db(PAPER_CNR_DB))
+        if rising:
+            clutter[:edge] = 0
+        else:
+            clutter[edge:] = 0
+        z = stimulus.add_targets(z + clutter, [(cell, stimulus.target_amplitude(
+            c.rng, NOISE * stimulus.db(snr))) for cell, snr in targets])
+        sweeps.append(stimulus.quantize(z))
+    return sweeps
+
+
+def excision_paper(seed):
+    c = Case("excision_paper", seed)
+    for idx, point in enumerate(PAPER_POINTS.values()):
+        corners = levels_to_iq(excision_corners(point), point.m)
+        groups = [([corners] * point.m, 0xE00 + 4 * idx),
+                  (paper_edge_scene(c, point, rising=True), 0xE01 + 4 * idx),
+                  (paper_edge_scene(c, point, rising=False), 0xE02 + 4 * idx)]
+        c.step(groups, **point.config(EXC))
+    c.model.apb_wait(len(c.model.completed) - 1)
+    c.model.idle(8)
+    for addr in (regs.CNT_GROUPS, regs.SUM_DETS, regs.ACT_CFG, regs.hist(10)):
+        c.model.read(addr)
+    return c
+
+
+# -----------------------------------------------------------------------------
+# midsweep_reprogram
+# -----------------------------------------------------------------------------
+def shadow_burst(model, err, n, mode, g, m, tables, scalars):
+    """Write a whole detector set; every write must give pslverr = err."""
+    writes = [(regs.DET_CFG, regs.det_cfg(mode, FWD, g, n, (3 * n - 8) // 4, 3 * n // 4)),
+              (regs.INTEG, m)]
+    writes += sorted(scalars.items()) + sorted(tables.items())
+    for addr, value in writes:
+        assert model.write(addr, value) == err, hex(addr)
+    return writes
+
+
+def midsweep_reprogram(seed):
+    c = Case("midsweep_reprogram", seed, sink_ready_pct=80)
+    model = c.model
+    length = 128
+    targets = [(3, 18), (40, 15), (41, 15), (90, 12), (126, 18)]
+
+    def sweeps(count, **kw):
+        return [c.scene(length, targets=targets, **kw) for _ in range(count)]
+
+    model.write(regs.IRQ_ENABLE, regs.IRQ_MASK)
+    c.configure(mode=CA, n=16, p=8, g=2, kos=12, m=2, length=length,
+                scalars=offsets(), tables=acosd_tables(48))
+    c.sync()
+
+    # group 0 integrates, then the detector runs it while the host writes a
+    # whole new set into the shadow registers and reads it back
+    c.group(sweeps(2), azim=0xF00)
+    c.sync()
+    model.read(regs.CNT_GROUPS)
+    model.idle(120)
+    model.read(regs.STATUS)
+    written = shadow_burst(model, 0, 24, ACOSD, 1, 1, acosd_tables(24),
+                           offsets(ca=1.0, os_=1.5))
+    for addr, _ in written[:4] + written[-3:]:
+        model.read(addr)
+    model.read(regs.ACT_CFG)
+    model.read(regs.ACT_INTEG)
+
+    # group 1 opens under the old set, then COMMIT arrives mid-sweep
+    c.sync()
+    c.model.trig_pulse()
+    c.sweep(*c.scene(length, targets=targets), azim=0xF10, trig="beat")
+    i, q = c.scene(length, targets=targets)
+    c.model.trig_pulse()
+    c.model.gap(4)
+    c.model.header(0xF11)
+    for k in range(40):
+        c.model.sample(int(i[k]), int(q[k]))
+    c.sync()
+    c.ctrl(enable=1, commit=True)
+    model.read(regs.CTRL)
+    model.read(regs.STATUS)
+    shadow_burst(model, 1, 8, OS, 0, 3, {regs.cen_full(5): 7}, {regs.OFF_OS_FULL: 9})
+    c.ctrl(enable=1, commit=True)
+    model.read(regs.ACT_INTEG)
+    model.read(regs.DET_CFG)
+    model.read(regs.SUM_SEQ)
+    c.sync()
+    for k in range(40, length):
+        c.model.sample(int(i[k]), int(q[k]), tlast=(k == length - 1))
+
+    # group 2 starts after the COMMIT, so it carries the tag and the new M;
+    # group 1, still waiting for the detector, keeps the old set
+    model.stim_wait(0)
+    i, q = c.scene(length, targets=targets)
+    model.trig_pulse()
+    model.gap(4)
+    model.header(0xF20)
+    for k in range(2):
+        model.sample(int(i[k]), int(q[k]))
+    model.poll_tagged()
+    assert model.write(regs.OFF_CA_FULL, 0x123) == 1
+    assert model.write(regs.thr_edge(4), 0x4567) == 1
+    for k in range(2, length):
+        model.sample(int(i[k]), int(q[k]), tlast=(k == length - 1))
+    model.poll_commit_done()
+    model.read(regs.ACT_CFG)
+    model.read(regs.ACT_INTEG)
+    model.read(regs.IRQ_STATUS)
+    model.write(regs.IRQ_STATUS, regs.IRQ_COMMIT_DONE)
+    model.read(regs.IRQ_STATUS, regs.IRQ_COMMIT_DONE)
+
+    # group 2 runs while a third set is written and committed
+    shadow_burst(model, 0, 8, OS, 0, 3, {}, offsets(os_=2.0))
+    c.ctrl(enable=1, commit=True)
+    c.sync()
+    model.apb_wait(1)
+    model.read(regs.SUM_SEQ)
+    model.read(regs.hist(16))
+    c.ctrl(hold=1)
+    model.write(regs.IRQ_STATUS, regs.IRQ_SWEEP_DONE)
+    model.read(regs.IRQ_STATUS, regs.IRQ_SWEEP_DONE)
+    c.sync()
+    c.group(sweeps(3), azim=0xF30)
+    c.sync()
+    model.apb_wait(3)
+    model.read(regs.SUM_SEQ)
+    model.read(regs.CNT_SWEEPS)
+    model.read(regs.ACT_CFG)
+    model.read(regs.IRQ_STATUS, regs.IRQ_SWEEP_DONE | regs.IRQ_COMMIT_DONE)
+    c.ctrl(hold=0)
+
+    # ENABLE and a header: cleared first, the header is dropped
+    c.ctrl(enable=0)
+    c.sync()
+    c.group(sweeps(1), azim=0xF40, throttle=False)
+    c.sync()
+    c.ctrl(enable=1)
+    c.sync()
+    c.group(sweeps(3), azim=0xF50)
+    c.sync()
+    model.apb_wait(len(model.completed) - 1)
+    model.idle(8)
+    for addr in (regs.CNT_GROUPS, regs.CNT_SWEEPS, regs.SUM_SEQ, regs.SUM_FLAGS,
+                 regs.CNT_PROTO, regs.STATUS):
+        model.read(addr)
+    return c
+
+
 CASES = {
     "smoke_ca": smoke_ca,
     "ca_family": ca_family,
@@ -635,4 +917,6 @@ CASES = {
     "timing_4096": timing_4096,
     "acosd_accad": acosd_accad,
     "excision": excision,
+    "excision_paper": excision_paper,
+    "midsweep_reprogram": midsweep_reprogram,
 }

@@ -50,8 +50,12 @@ def censor_depth(ranked, prefix1, prefix2, n, p_e, dset, edge):
     return clear[-1] + 1 if clear else p_e
 
 
-def detect_sweep(cell_levels, dset):
-    """Return (hit, level, threshold, depth) for every cell of one sweep."""
+def detect_sweep(cell_levels, dset, trace=None):
+    """Return (hit, level, threshold, depth) for every cell of one sweep.
+
+    In excision mode a given trace list receives (disabled, wholly excised)
+    for every cell.
+    """
     length = len(cell_levels)
     half = dset.n // 2
     g = dset.g
@@ -107,6 +111,8 @@ def detect_sweep(cell_levels, dset):
                     cells = list(w) if exc_disabled else [x for x in w if x <= bound]
                     kept.append(cells)
             depth = sum(len(c) for c in kept)
+            if trace is not None:
+                trace.append((exc_disabled, any(len(c) == 0 for c in kept)))
             if any(len(c) == 0 for c in kept):
                 exc_disabled = True
             else:

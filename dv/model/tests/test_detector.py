@@ -130,3 +130,25 @@ def test_sweep_end_cells_use_complete_subwindow_only():
     b = detect_sweep(planted, dset)
     # CUT 3: leading needs cells -1..2 so only lagging 4..7 is in use
     assert a[3] == b[3]
+
+
+@pytest.mark.parametrize("mode", [regs.GO, regs.EXC])
+@pytest.mark.parametrize("n,g", [(8, 0), (20, 0), (16, 3)])
+def test_batch_matches_sweep(mode, n, g):
+    import numpy as np
+    from pkmodel.batch import detect_batch
+    rng = np.random.default_rng(n + g)
+    levels = rng.integers(20000, 24000, size=(12, 70))
+    levels[:, 30:40] += 6000                       # strong block, excised
+    levels[3, 5:20] = 0                            # floor code
+    levels[4, :] = 21000                           # equal samples
+    scalars = {regs.OFF_GO_FULL: 900, regs.OFF_GO_FULL + regs.EDGE_DELTA: 1300,
+               regs.EXC_C0_FULL: 1196, regs.EXC_C0_FULL + regs.EDGE_DELTA: 1100,
+               regs.EXC_GAM_FULL: 1500, regs.EXC_GAM_FULL + regs.EDGE_DELTA: 2100}
+    dset = make_set(mode, n=n, p=n // 2, kos=n // 2, g=g, scalars=scalars)
+    hit, thr, depth = detect_batch(levels, dset)
+    for row in range(levels.shape[0]):
+        expect = detect_sweep([int(v) for v in levels[row]], dset)
+        assert [h for h, _, _, _ in expect] == list(hit[row])
+        assert [t for _, _, t, _ in expect] == list(thr[row])
+        assert [d for _, _, _, d in expect] == list(depth[row])
