@@ -156,3 +156,29 @@ class Case:
         dump("apb.txt", self.model.apb_lines)
         dump("dec_exp.txt", self.model.dec_lines)
         dump("rpt_exp.txt", self.model.rpt_lines)
+
+
+class Instances:
+    """Several cases on one clock and one time base, one file set each."""
+
+    def __init__(self, name, lanes, sink_ready_pct=100, watchdog=60000):
+        self.name = name
+        self.lanes = lanes
+        self.params = dict(lanes[0].params, sink_ready_pct=sink_ready_pct,
+                           watchdog=watchdog, instances=len(lanes))
+
+    def write(self, outdir):
+        os.makedirs(outdir, exist_ok=True)
+        with open(os.path.join(outdir, "params.txt"), "w") as f:
+            f.write("# case %s\n" % self.name)
+            for kv in self.params.items():
+                f.write("%s %d\n" % kv)
+        for index, lane in enumerate(self.lanes):
+            lane.model.verify()
+            lane.model.end()
+            model = lane.model
+            for base, lines in (("stim", model.stim_lines), ("apb", model.apb_lines),
+                                ("dec_exp", model.dec_lines), ("rpt_exp", model.rpt_lines)):
+                with open(os.path.join(outdir, "%s%d.txt" % (base, index)), "w") as f:
+                    for line in lines:
+                        f.write(line + "\n")

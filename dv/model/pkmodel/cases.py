@@ -6,7 +6,7 @@ import math
 import numpy as np
 
 from . import regs, stimulus
-from .case import NOISE, Case
+from .case import NOISE, Case, Instances
 from .detector import DetectorSet
 from .timing import Ambiguous
 
@@ -903,6 +903,64 @@ def midsweep_reprogram(seed):
     return c
 
 
+# -----------------------------------------------------------------------------
+# quad_instances
+# -----------------------------------------------------------------------------
+# Every lane sends one sweep per trigger period and the periods are equal, so
+# the trigger pulses of all four lanes fall in the same cycle. Gaps and beat
+# counts per period differ only by even amounts, which keeps every run of
+# beats on the same input phase in every lane.
+QUAD_START = 600
+QUAD_PERIOD = 1600
+QUAD_PERIODS = 12
+QUAD_LANES = [
+    # mode, N, p, G, kos, M, L, stagger
+    (CA, 48, 24, 2, 36, 1, 160, 0),
+    (GO, 24, 12, 1, 18, 2, 200, 40),
+    (OS, 16, 8, 0, 12, 4, 256, 80),
+    (ACOSD, 36, 24, 3, 27, 3, 100, 120),
+]
+
+
+def quad_lane(index, seed):
+    mode, n, p, g, kos, m, length, stagger = QUAD_LANES[index]
+    c = Case("quad_instances", seed + 101 * index)
+    model = c.model
+    tables = acosd_tables(n) if mode == ACOSD else {}
+    c.configure(mode=mode, n=n, p=p, g=g, kos=kos, m=m, length=length,
+                scalars=offsets(ca=2.5 + 0.25 * index), tables=tables, poll=False)
+    model.gap(QUAD_START)
+    for period in range(QUAD_PERIODS):
+        if index == 3 and period == 5:
+            # reprogram between groups: the group that starts at period 6
+            # takes the ACCAD set
+            model.idle(int((QUAD_START + 4.5 * QUAD_PERIOD - model.apb.t.max())))
+            c.configure(mode=ACCAD, direction=BWD, n=n, p=p, g=g, kos=kos, m=m,
+                        tables=accad_tables(n), poll=False)
+            model.read(regs.STATUS, 0x60)
+        i, q = c.scene(length, targets=[(period * 7 % length, 15),
+                                        (length - 1 - period % 5, 20)])
+        model.trig_pulse()
+        model.gap(stagger)
+        model.header(0x1000 * (index + 1) + period)
+        for k in range(length):
+            model.sample(int(i[k]), int(q[k]), tlast=(k == length - 1))
+        model.gap(QUAD_PERIOD - 1 - stagger - 2 * (length + 1))
+    last = len(model.completed) - 1
+    model.apb_wait(last)
+    model.idle(8)
+    for addr in (regs.CNT_GROUPS, regs.CNT_OVERRUN, regs.SUM_SEQ, regs.ACT_CFG, regs.SUM_FLAGS):
+        model.read(addr)
+    for g in model.completed:
+        assert not g.flags & (regs.FLAG_OVERRUN | regs.FLAG_NO_TRIG), g.seq
+    return c
+
+
+def quad_instances(seed):
+    return Instances("quad_instances", [quad_lane(k, seed) for k in range(4)],
+                     watchdog=20000)
+
+
 CASES = {
     "smoke_ca": smoke_ca,
     "ca_family": ca_family,
@@ -919,4 +977,5 @@ CASES = {
     "excision": excision,
     "excision_paper": excision_paper,
     "midsweep_reprogram": midsweep_reprogram,
+    "quad_instances": quad_instances,
 }

@@ -42,7 +42,43 @@ def check_files(case):
 @pytest.mark.parametrize("seed", [1, 2])
 def test_case_builds(name, seed):
     case = cases.CASES[name](seed)
-    check_files(case)
+    for lane in getattr(case, "lanes", [case]):
+        check_files(lane)
+
+
+def trigger_cycles(stim_lines, phase):
+    """Cycles of the trig pulses when the input driver replays stim lines.
+
+    s_axis_tready is high in every other cycle, on the given phase.
+    """
+    cycle = 0
+    out = []
+    for line in stim_lines:
+        f = line.split()
+        if f[0] == "S":
+            cycle += 1
+            while cycle % 2 != phase:
+                cycle += 1
+            if f[3] == "1":
+                out.append(cycle)
+        elif f[0] == "G":
+            cycle += int(f[1])
+        elif f[0] == "T":
+            cycle += 1
+            out.append(cycle)
+        else:
+            assert f[0] == "E", "the shared trigger needs an unsynchronized driver"
+    return out
+
+
+@pytest.mark.parametrize("phase", [0, 1])
+def test_quad_instances_share_triggers(phase):
+    case = cases.quad_instances(1)
+    for lane in case.lanes:
+        lane.model.end()
+    pulses = [trigger_cycles(lane.model.stim_lines, phase) for lane in case.lanes]
+    assert len(pulses[0]) == cases.QUAD_PERIODS
+    assert all(p == pulses[0] for p in pulses)
 
 
 def test_smoke_has_detections():
