@@ -174,13 +174,13 @@ def run(args):
         open(target, "w").write("\n".join(lines))
         log = os.path.join(work, "run.log")
         build = subprocess.run(
-            ["make", "-C", work, "lint-verilator", f"BUILD={work}/build"],
+            ["make", "-C", work, "lint-verilator", f"BUILD_DIR={work}/build"],
             stdout=open(log, "w"), stderr=subprocess.STDOUT)
         if build.returncode != 0:
             results.append((row, "does not build"))
             continue
         test = subprocess.run(
-            ["make", "-C", work] + row["test"].split() + [f"BUILD={work}/build"],
+            ["make", "-C", work] + row["test"].split() + [f"BUILD_DIR={work}/build"],
             stdout=open(log, "a"), stderr=subprocess.STDOUT)
         status = "killed" if test.returncode != 0 else "survived"
         if status == "survived" and row["waiver"] != "-":
