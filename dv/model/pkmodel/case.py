@@ -182,3 +182,36 @@ class Instances:
                 with open(os.path.join(outdir, "%s%d.txt" % (base, index)), "w") as f:
                     for line in lines:
                         f.write(line + "\n")
+
+
+class FrontEnd:
+    """Radar front end: trigger, range gate, samples and dead time.
+
+    Repetition intervals follow a stagger pattern. The dead time of a sweep
+    is sent before the next trigger, so that a barrier placed between sweeps
+    leaves the other thread the whole dead time.
+    """
+
+    def __init__(self, case, intervals, gate):
+        self.case = case
+        self.intervals = intervals
+        self.gate = gate
+        self.count = 0
+        self.dead = 0
+
+    def sweep(self, i, q, azim, beat_trigger=False):
+        model = self.case.model
+        model.gap(self.dead)
+        if beat_trigger:
+            model.gap(self.gate)
+            model.header(azim, trig=True)
+        else:
+            model.trig_pulse()
+            model.gap(self.gate - 1)
+            model.header(azim)
+        for k in range(len(i)):
+            model.sample(int(i[k]), int(q[k]), tlast=(k == len(i) - 1))
+        interval = self.intervals[self.count % len(self.intervals)]
+        self.count += 1
+        self.dead = interval - self.gate - 2 * (len(i) + 1)
+        assert self.dead > 0, "sweep longer than its repetition interval"

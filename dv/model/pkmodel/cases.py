@@ -2,11 +2,12 @@
 # cases.py : named test cases
 # =============================================================================
 import math
+import os
 
 import numpy as np
 
 from . import regs, stimulus
-from .case import NOISE, Case, Instances
+from .case import NOISE, Case, FrontEnd, Instances
 from .detector import DetectorSet
 from .timing import Ambiguous
 
@@ -747,9 +748,9 @@ def excision_corners(point):
     raise RuntimeError("no end pattern with a wholly excised leading subwindow")
 
 
-def paper_edge_scene(c, point, rising=True):
+def paper_edge_scene(c, point, rising=True, length=None):
     """M sweeps of noise with the paper's clutter edge and two targets."""
-    length = point.length
+    length = point.length if length is None else length
     edge = length // 2
     sweeps = []
     targets = [(length // 4, 10.0), (3 * length // 4, 10.0)]
@@ -961,6 +962,116 @@ def quad_instances(seed):
                      watchdog=20000)
 
 
+# -----------------------------------------------------------------------------
+# full_scenario
+# -----------------------------------------------------------------------------
+CONSTANTS = os.path.join(os.path.dirname(os.path.abspath(__file__)), os.pardir, os.pardir,
+                         "tests", "cases", "constants")
+CLUTTER_TAGS = {("lognormal", 0.355): "logn0355", ("lognormal", 0.7): "logn0700",
+                ("weibull", 1.5): "weib1500", ("weibull", 3.0): "weib3000"}
+SCENE_SCALE = 2000.0
+INTERVALS = (2400, 2700, 2550)
+RANGE_GATE = 60
+INTERFERER_ICR_DB = 25.0
+PRIMARY_SCR_DB = 25.0
+
+
+def censor_constants(mode, direction, n, p, kind, shape):
+    """Per-depth tables of the committed Monte Carlo constants."""
+    name = "%s_%s_n%dp%d_%s.txt" % ("acosd" if mode == ACOSD else "accad",
+                                     "fwd" if direction == FWD else "bwd", n, p,
+                                     CLUTTER_TAGS[(kind, shape)])
+    tables = {}
+    with open(os.path.join(CONSTANTS, name)) as f:
+        for line in f:
+            fields = line.split()
+            if fields and fields[0] == "W" and int(fields[1], 16) >= regs.CEN_FULL:
+                tables[int(fields[1], 16)] = int(fields[2], 16)
+    return tables
+
+
+def clutter_scene(c, length, kind, shape, targets=(), edge=None):
+    """Amplitude-shaped clutter, an optional edge (cell, dB) and targets.
+
+    Targets are (cell, dB above the mean clutter power), Swerling 1.
+    """
+    z = stimulus.clutter_amplitude(c.rng, length, kind, shape, SCENE_SCALE)
+    mean_power = float(np.mean(np.abs(stimulus.clutter_amplitude(
+        np.random.default_rng(0), 20000, kind, shape, SCENE_SCALE)) ** 2))
+    if edge is not None:
+        z = stimulus.edge(z, edge[0], edge[1])
+    z = stimulus.add_targets(z, [(cell, stimulus.target_amplitude(
+        c.rng, mean_power * stimulus.db(snr), 1)) for cell, snr in targets])
+    return stimulus.quantize(z)
+
+
+def interferers(count, cell, k, g):
+    """The primary target at cell and count interferers around it."""
+    near = [cell + sign * (g + 1 + j) for j in range(k) for sign in (1, -1)]
+    picked = near[1:2 * count:2][:count // 2] + near[0:2 * count:2][:count - count // 2]
+    return [(cell, PRIMARY_SCR_DB)] + [(x, INTERFERER_ICR_DB) for x in picked]
+
+
+def full_scenario(seed):
+    c = Case("full_scenario", seed, sink_ready_pct=60, watchdog=100000)
+    model = c.model
+    front = FrontEnd(c, INTERVALS, RANGE_GATE)
+    length = 256
+    mid = length // 2
+
+    def run(kind, shape, m, groups, targets=(), edge=None):
+        return [[clutter_scene(c, length, kind, shape, targets, edge) for _ in range(m)]
+                for _ in range(groups)]
+
+    steps = [
+        (dict(mode=CA, n=32, p=16, g=2, kos=24, m=2, scalars=offsets(ca=2.0)),
+         run("lognormal", 0.355, 2, 2, [(40, 15), (mid + 30, 20)], (mid, 10.0))),
+        (dict(mode=GO, n=24, p=12, g=1, kos=18, m=1, scalars=offsets(go=2.0)),
+         run("weibull", 1.5, 1, 2, [(30, 15), (mid + 20, 18)], (mid, 10.0))),
+        (dict(mode=SO, n=16, p=8, g=1, kos=12, m=3, scalars=offsets(so=2.5)),
+         run("lognormal", 0.7, 3, 1, [(60, 12), (61, 12)])),
+        (dict(mode=OS, n=36, p=24, g=2, kos=27, m=2, scalars=offsets(os_=2.0)),
+         run("weibull", 3.0, 2, 2, interferers(6, mid, 18, 2), (200, 8.0))),
+    ]
+    clutters = [("lognormal", 0.355), ("lognormal", 0.7), ("weibull", 1.5), ("weibull", 3.0)]
+    step = 0
+    for mode in (ACOSD, ACCAD):
+        for count in (4, 6, 10):
+            n, p = ((24, 16), (36, 24))[step % 2]
+            direction = (FWD, BWD)[(step // 2) % 2]
+            kind, shape = clutters[step % 4]
+            config = dict(mode=mode, direction=direction, n=n, p=p, g=2, kos=3 * n // 4, m=1,
+                          scalars=offsets(), tables=censor_constants(mode, direction, n, p,
+                                                                     kind, shape))
+            steps.append((config, run(kind, shape, 1, 1, interferers(count, mid, n // 2, 2))))
+            step += 1
+    point = PAPER_POINTS["k4m8"]
+    paper = dict(point.config(EXC))
+    paper["length"] = length
+    steps.append((paper, [paper_edge_scene(c, point, length=length)]))
+
+    model.write(regs.IRQ_ENABLE, regs.IRQ_MASK)
+    for index, (config, groups) in enumerate(steps):
+        if index:
+            c.sync()
+        c.configure(poll=index > 0, **dict(config, length=length))
+        if not index:
+            c.sync()
+        for number, sweeps in enumerate(groups):
+            azim = 0x2000 + 0x100 * index + 0x10 * number
+            for k, (i, q) in enumerate(sweeps):
+                front.sweep(i, q, azim + k, beat_trigger=(index + number + k) % 5 == 4)
+    c.sync()
+    model.apb_wait(len(model.completed) - 1)
+    model.idle(8)
+    for addr in (regs.CNT_GROUPS, regs.CNT_SWEEPS, regs.CNT_OVERRUN, regs.CNT_PROTO,
+                 regs.CNT_LENGTH, regs.SUM_SEQ, regs.ACT_CFG, regs.IRQ_STATUS):
+        model.read(addr)
+    for g in model.completed:
+        assert not g.flags & (regs.FLAG_OVERRUN | regs.FLAG_NO_TRIG), g.seq
+    return c
+
+
 CASES = {
     "smoke_ca": smoke_ca,
     "ca_family": ca_family,
@@ -978,4 +1089,5 @@ CASES = {
     "excision_paper": excision_paper,
     "midsweep_reprogram": midsweep_reprogram,
     "quad_instances": quad_instances,
+    "full_scenario": full_scenario,
 }

@@ -92,3 +92,19 @@ def full_scale(n):
 
 def db(value):
     return 10.0 ** (value / 10.0)
+
+
+def clutter_amplitude(rng, n, kind, shape, scale):
+    """Clutter whose amplitude |z| is lognormal or Weibull.
+
+    For lognormal clutter ln |z| is normal with deviation shape around
+    ln scale, and for Weibull clutter |z| / scale has shape parameter shape.
+    This is the convention of the censoring and detection constants.
+    """
+    if kind == "lognormal":
+        amp = scale * np.exp(shape * rng.standard_normal(n))
+    elif kind == "weibull":
+        amp = scale * rng.weibull(shape, n)
+    else:
+        raise ValueError(kind)
+    return amp * _phase(rng, n)
