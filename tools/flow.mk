@@ -9,7 +9,7 @@ endif
 BUILD_DIR   ?= build
 RTL_LIST    ?= rtl/pk_cfar.f
 RTL_SOURCES := $(wildcard rtl/*.v rtl/*/*.v rtl/include/*.vh) $(RTL_LIST)
-SDC_FILE    ?= syn/pk_cfar.sdc
+PK_SDC      ?= syn/pk_cfar.sdc
 
 # -----------------------------------------------------------------------------
 # Synthesis at the slow corner
@@ -34,11 +34,11 @@ synth: $(SYNTH_SUMMARY)
 	@cat $<
 	@$(call synth_check,$<)
 
-$(SYNTH_SUMMARY): $(RTL_SOURCES) $(SDC_FILE) $(TOOLS_DIR)/synth.tcl
+$(SYNTH_SUMMARY): $(RTL_SOURCES) $(PK_SDC) $(TOOLS_DIR)/synth.tcl
 	@$(SYNTH_TOOL_CHECK) || { echo "synthesis tool not found"; exit 1; }
 	@mkdir -p $(SYNTH_DIR)
 	@rm -f $@
-	@$(call synth_run,$(SYNTH_TOP),$(SYNTH_DIR),lists=$(RTL_LIST),$(SYNTH_PARAMS),$(SYNTH_STAGES),$(SYNTH_DIR)/$(SYNTH_TOP).log,$(SDC_FILE))
+	@$(call synth_run,$(SYNTH_TOP),$(SYNTH_DIR),lists=$(RTL_LIST),$(SYNTH_PARAMS),$(SYNTH_STAGES),$(SYNTH_DIR)/$(SYNTH_TOP).log,$(PK_SDC))
 
 # Units alone, each as a top under the block's constraints, at their default
 # full-size parameters.
@@ -51,8 +51,59 @@ synth-units: $(foreach u,$(SYNTH_UNITS),$(UNIT_DIR)/$(u).summary)
 	done
 	@status=0; for s in $^; do $(call synth_check,$$s) || status=1; done; exit $$status
 
-$(UNIT_DIR)/%.summary: $(RTL_SOURCES) $(SDC_FILE) $(TOOLS_DIR)/synth.tcl
+$(UNIT_DIR)/%.summary: $(RTL_SOURCES) $(PK_SDC) $(TOOLS_DIR)/synth.tcl
 	@$(SYNTH_TOOL_CHECK) || { echo "synthesis tool not found"; exit 1; }
 	@mkdir -p $(UNIT_DIR)
 	@rm -f $@
-	@$(call synth_run,$*,$(UNIT_DIR),"files=$(UNIT_SOURCES)" include=rtl/include,,$(SYNTH_STAGES),$(UNIT_DIR)/$*.log,$(SDC_FILE))
+	@$(call synth_run,$*,$(UNIT_DIR),"files=$(UNIT_SOURCES)" include=rtl/include,,$(SYNTH_STAGES),$(UNIT_DIR)/$*.log,$(PK_SDC))
+
+# -----------------------------------------------------------------------------
+# Layout under the stock flow, then equivalence of the routed netlist
+# -----------------------------------------------------------------------------
+# The full block synthesizes to about 160,000 cells, so it is laid out unit
+# by unit from the unit netlists of synth-units, all from syn/config.mk.
+PNR_DIR     ?= $(BUILD_DIR)/pnr
+PNR_UNITS   ?= $(SYNTH_UNITS)
+PNR_CONFIG  ?= syn/config.mk
+FLOW_HOME   ?= /opt/orfs/flow
+LAYPNR      := $(shell command -v laypnr)
+PNR_INPUTS  := $(PNR_CONFIG) $(wildcard syn/*.tcl) $(PK_SDC)
+EQ_LIBS     := $(IHP_SLOW_LIB) $(IHP_SRAM_SLOW)
+
+# The flow's own make must not see this make's command-line variables.
+# $(call pnr_flow,TOP,NETLIST,WORK)
+pnr_flow = mkdir -p $(3) && cd $(3) && env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL \
+           make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) \
+           PNR_TOP=$(1) PNR_NETLIST=$(abspath $(2)) OPENROAD_EXE=$(LAYPNR) \
+           NUM_CORES=$(NPROC) WORK_HOME=$(abspath $(3)) >flow.log 2>&1 \
+           || { tail -n 20 $(3)/flow.log; echo "layout of $(1) failed, see $(3)/flow.log"; exit 1; }
+
+# eqcheck wants its inputs one folder below its working folder, without links.
+# $(call eq_run,TOP,ROUTED,STAGES,EQDIR)
+eq_run = rm -rf $(4) && mkdir -p $(4)/in && cp $(2) $(4)/in/net.v && cp -r $(3) $(4)/in/stages \
+         && gatesyn ref --top $(1) $(foreach l,$(EQ_LIBS),--lib $(l)) -D PK_USE_MACROS -I rtl/include \
+            --findings $(4)/in/ref.findings -o $(4)/in/ref.v $(UNIT_SOURCES) rtl/pk_cfar.v >$(4)/ref.log 2>&1 \
+         && { x=free; grep -Eq '^(x|undriven|full_case|parallel_case) ' $(4)/in/ref.findings && x=dont_care; \
+              printf '%s\n' "input_paths:" "  - ['in/ref.v', 'in/ref.v.boxes']" "  - ['in/net.v', 'in/ref.v.boxes']" \
+                "verilog_design1_top: '$(1)'" "verilog_design2_top: '$(1)'" \
+                "liberty_files: [$(subst $(eval) ,$(comma) ,$(foreach l,$(EQ_LIBS),'$(l)'))]" \
+                "mode: replace" "golden_x: $$x" "coarse_cells: true" "clock: ['clk']" \
+                "hints: ['in/stages']" "budget_wall_s: 1800" "report_json: report.json" >$(4)/job.yaml; } \
+         && cd $(4) && eqcheck --config job.yaml >eqcheck.log 2>&1 \
+         || { tail -n 5 $(4)/eqcheck.log; echo "equivalence of $(1) not proved, see $(4)"; exit 1; }
+
+comma := ,
+
+.PHONY: pnr
+
+pnr: $(foreach u,$(PNR_UNITS),$(PNR_DIR)/$(u)/signoff.txt)
+	@cat $^
+
+$(PNR_DIR)/%/signoff.txt: $(UNIT_DIR)/%.summary $(PNR_INPUTS)
+	@test -n "$(LAYPNR)" || { echo "router not found"; exit 1; }
+	@rm -f $@
+	@$(call pnr_flow,$*,$(UNIT_DIR)/$*.v,$(PNR_DIR)/$*)
+	@python3 $(TOOLS_DIR)/pnr_check.py $(PNR_DIR)/$*/logs/ihp-sg13g2/$*/base >$(PNR_DIR)/$*/layout.txt \
+	    || { cat $(PNR_DIR)/$*/layout.txt; exit 1; }
+	@$(call eq_run,$*,$(PNR_DIR)/$*/results/ihp-sg13g2/$*/base/6_final.v,$(UNIT_DIR)/$*.stages,$(abspath $(PNR_DIR)/$*/eq))
+	@{ cat $(PNR_DIR)/$*/layout.txt; echo "$* routed netlist equivalent to the RTL"; } >$@
