@@ -69,6 +69,7 @@ class Block:
         self.stim = Thread("stim")
         self.apb = Thread("apb")
         self.det = Thread("det")
+        self.queue = Thread("queue")
         self.last = {"stim": None, "apb": None}
         self.in_run = False
         self.backpressure = sink_ready_pct < 100
@@ -345,12 +346,17 @@ class Block:
     def _complete(self, g, e):
         g.seq = len(self.completed) & 0xFFFF
         g.complete = e
-        self._count(regs.CNT_GROUPS, e)
+
+        # the group is queued a few cycles after its last beat, and the
+        # count follows the queueing rather than the beat
+        self.queue.join(e)
+        ready = self.queue.event("ready %d" % g.seq, e.t + P["ready"])
+        self._count(regs.CNT_GROUPS, ready)
         previous = self.completed[-1] if self.completed else None
         self.completed.append(g)
 
         det = self.det
-        det.join(e, P["ready"])
+        det.join(ready)
         if previous is not None:
             det.join(previous.end, 1)
         det.advance(P["start"])

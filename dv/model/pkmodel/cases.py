@@ -813,8 +813,8 @@ def midsweep_reprogram(seed):
     # whole new set into the shadow registers and reads it back
     c.group(sweeps(2), azim=0xF00)
     c.sync()
-    model.read(regs.CNT_GROUPS)
     model.idle(120)
+    model.read(regs.CNT_GROUPS)
     model.read(regs.STATUS)
     written = shadow_burst(model, 0, 24, ACOSD, 1, 1, acosd_tables(24),
                            offsets(ca=1.0, os_=1.5))

@@ -14,7 +14,7 @@ import itertools
 
 import numpy as np
 
-THREADS = ("stim", "apb", "det")
+THREADS = ("stim", "apb", "det", "queue")
 MARGIN = 16
 SLOT = 8
 
