@@ -13,11 +13,12 @@ TOP          := pk_cfar
 SMALL_PARAMS := WIN_MAX=8 BUF_DEPTH=32
 
 include tools/tools.mk
+include tools/flow.mk
 include dv/unit/log2/log2.mk
-include dv/unit/rank/rank.mk
+-include dv/unit/rank/rank.mk
 include dv/unit/cen/cen.mk
 include dv/tb/tb.mk
-include dv/formal/formal.mk
+-include dv/formal/formal.mk
 include dv/stats/stats.mk
 
 .PHONY: check lint lint-verilator lint-slang test test-model elab mutants \
