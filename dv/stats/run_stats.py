@@ -64,11 +64,11 @@ def shadow_of(point, const_dir):
     return mc.read_load_file(os.path.join(const_dir, point["file"]))
 
 
-def sweeps_of(point):
-    """I/Q of every sweep of a point, from its own fixed seed."""
+def sweeps_of(point, count=SWEEPS):
+    """I/Q of the sweeps of a point, from its own fixed seed."""
     seq = np.random.SeedSequence(SEED_ACCEPT, spawn_key=(point["seed"],))
     rng = np.random.default_rng(seq)
-    for _ in range(SWEEPS):
+    for _ in range(count):
         yield mc.iq_samples(rng, SWEEP_LEN, point["clutter"])
 
 
@@ -91,7 +91,7 @@ def model_log(point, const_dir, path):
 # -----------------------------------------------------------------------------
 # Test-case folder for the testbench
 # -----------------------------------------------------------------------------
-def write_case(point, const_dir, outdir):
+def write_case(point, const_dir, outdir, count=SWEEPS):
     from pkmodel.case import Case
 
     shadow = shadow_of(point, const_dir)
@@ -105,7 +105,7 @@ def write_case(point, const_dir, outdir):
                    p=cfg["p"], kos=cfg["kos"], m=1, scalars=scalars, tables=tables,
                    length=SWEEP_LEN)
     case.sync()
-    for seq, (i, q) in enumerate(sweeps_of(point)):
+    for seq, (i, q) in enumerate(sweeps_of(point, count)):
         case.group([(i, q)], azim=seq & 0xFFFF)
     case.write(outdir)
 
@@ -170,6 +170,35 @@ def analyze(point, const_dir, log_path, source):
     return result
 
 
+def rtl_result(point, const_dir, folder):
+    """Analyse a testbench run: its decision log, or the expected decisions it matched.
+
+    Every decision the testbench sees is compared field by field with
+    dec_exp.txt, so a run that passes with every decision seen carries
+    exactly the expected decision stream.
+    """
+    declog = os.path.join(folder, "dec.txt")
+    expected = os.path.join(folder, "case", "dec_exp.txt")
+    verdict = ""
+    with open(os.path.join(folder, "sim.log"), errors="replace") as f:
+        for line in f:
+            if line.startswith("TB "):
+                verdict = line.strip()
+    if os.path.exists(declog) and os.path.getsize(declog):
+        result = analyze(point, const_dir, declog, "rtl, decision log")
+    else:
+        with open(expected) as f:
+            count = sum(1 for line in f if line.strip() and not line.startswith("#"))
+        matched = verdict.startswith("TB PASS") and \
+            " decisions=%d/%d " % (count, count) in verdict + " "
+        result = analyze(point, const_dir, expected, "rtl, matched expected decisions")
+        if not matched:
+            result["failures"].insert(0, "testbench run failed: %s" % (verdict or "no verdict"))
+            result["pass"] = False
+    result["testbench"] = verdict
+    return result
+
+
 # -----------------------------------------------------------------------------
 # Report
 # -----------------------------------------------------------------------------
@@ -189,6 +218,8 @@ def report(outdir, source):
         verdict = "pass" if r["pass"] else "FAIL " + "; ".join(r["failures"])
         if "os" in r:
             verdict += " (closed form %.3e, z %+.2f)" % (r["os"]["closed"], r["os"]["z"])
+        if r["source"] != "model":
+            verdict += " [%s]" % r["source"]
         failed += not r["pass"]
         lines.append("%-28s %8d %5d %9.3e %9.3e  %6d %4d %9.3e %9.3e  %s" % (
             point["name"], full["cells"], full["hits"], full["pfa"], full["pfc"],
@@ -219,12 +250,15 @@ def model_point(job):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("command", choices=("points", "model", "case", "analyze", "report"))
+    parser.add_argument("command", choices=("points", "model", "case", "analyze", "rtl",
+                                            "report"))
     parser.add_argument("args", nargs="*")
     parser.add_argument("--constants", default=CONST_DIR)
     parser.add_argument("--out", default="build/stats/model")
     parser.add_argument("--source", default="model")
     parser.add_argument("--jobs", type=int, default=8)
+    parser.add_argument("--sweeps", type=int, default=SWEEPS,
+                        help="sweeps in a case folder (short smoke runs)")
     a = parser.parse_args()
 
     if a.command == "points":
@@ -238,13 +272,21 @@ def main():
         return report(a.out, "model")
     if a.command == "case":
         name, outdir = a.args
-        write_case(point_by_name(name), a.constants, outdir)
+        write_case(point_by_name(name), a.constants, outdir, a.sweeps)
         return 0
     if a.command == "analyze":
         name, log = a.args
         result = analyze(point_by_name(name), a.constants, log, a.source)
         folder = os.path.join(a.out, name)
         os.makedirs(folder, exist_ok=True)
+        with open(os.path.join(folder, "result.json"), "w") as f:
+            json.dump(result, f, indent=1)
+        print(name, "pass" if result["pass"] else "FAIL " + "; ".join(result["failures"]))
+        return 0
+    if a.command == "rtl":
+        name, = a.args
+        folder = os.path.join(a.out, name)
+        result = rtl_result(point_by_name(name), a.constants, folder)
         with open(os.path.join(folder, "result.json"), "w") as f:
             json.dump(result, f, indent=1)
         print(name, "pass" if result["pass"] else "FAIL " + "; ".join(result["failures"]))

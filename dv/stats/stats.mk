@@ -35,21 +35,23 @@ stats-model:
 # -----------------------------------------------------------------------------
 # Testbench on the RTL, one case folder and decision log per point
 # -----------------------------------------------------------------------------
-# A point whose run fails leaves no result, and the report counts it as a
-# failure, so the remaining points still run.
+# A point whose run fails still gets a result that records the failure, and
+# a point without a result counts as failed in the report. Until the
+# testbench writes +declog, a run that matched every expected decision is
+# analysed on dec_exp.txt, which then equals the RTL's decision stream.
 stats-rtl:
 	-$(MAKE) -f $(firstword $(MAKEFILE_LIST)) -k -j$(STATS_JOBS) stats-rtl-points
 	$(STATS_RUN) report --source rtl --out $(STATS_RTL)
 
 stats-rtl-points: $(STATS_RESULTS)
 
-$(STATS_RTL)/%/result.json: $(STATS_CONST)/*.txt
+$(STATS_RTL)/%/result.json: $(STATS_CONST)/%.txt $(STATS_DIR)/run_stats.py
 	$(if $(sim_run),,$(error sim_run is not defined, include the tool settings))
 	@rm -rf $(STATS_RTL)/$* && mkdir -p $(STATS_RTL)/$*
 	$(STATS_RUN) case $* $(STATS_RTL)/$*/case
-	$(call sim_run,$(STATS_SIM_F),tb,$(STATS_SEED),+case=$(STATS_RTL)/$*/case \
+	-$(call sim_run,$(STATS_SIM_F),tb,$(STATS_SEED),+case=$(STATS_RTL)/$*/case \
 	    +declog=$(STATS_RTL)/$*/dec.txt) > $(STATS_RTL)/$*/sim.log 2>&1
-	$(STATS_RUN) analyze $* $(STATS_RTL)/$*/dec.txt --source rtl --out $(STATS_RTL)
+	$(STATS_RUN) rtl $* --out $(STATS_RTL)
 
 # -----------------------------------------------------------------------------
 # Constants by Monte Carlo
