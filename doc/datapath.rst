@@ -139,3 +139,14 @@ and V keep their previous values and excision is disabled for the next CUT.
 Otherwise V = max of mean(s_w, c_w) over the in-use subwindows and
 T = sat(V + gamma_D). The reported depth is the sum of c_w over the in-use
 subwindows in both cases.
+
+The adaptive excision processor of the paper (Adaptive CFAR Processor For
+Nonhomogeneous Environments, sections II and V) takes a log amplifier of each
+pulse's square-law power, z = a log10(x) + b with a = 0.8, and sums M pulses.
+A power ratio s therefore moves its integrated sample by a M log10(s), and
+moves the level of this block by 1024 log2(s). The paper's C0 maps to the
+block's code as round(1024 C0 / (a M log10 2)), which gives 1196 for
+C0 = 2.25 at M = 8 and 797 for C0 = 3.00 at M = 16. Because the paper sums
+logs and the block takes the log of summed power, the two excise at the same
+ratio only on average, and the paper's detection figures are not expected
+to carry over exactly.
