@@ -79,9 +79,17 @@ module pk_cfar_port_chk #(
   // ---------------------------------------------------------------------------
   // Outputs during reset
   // ---------------------------------------------------------------------------
+  // The first edge of the run is skipped. A random initial state can start an
+  // internal reset net already low, so the asynchronous reset gets no falling
+  // edge in simulation and the outputs clear only at the first clock edge.
+  logic clock_seen = 1'b0;
+
+  always_ff @(posedge clk) clock_seen <= 1'b1;
+
   a_reset_quiet :
-  assert property (!rst_n |-> !s_axis_tready && !m_axis_tvalid && !dec_valid && !pready && !irq)
-  else $error("port: output high during reset");
+  assert property (!rst_n && clock_seen |-> !s_axis_tready && !m_axis_tvalid && !dec_valid && !pready && !irq)
+  else $error("port: output high during reset (tready %b tvalid %b dec_valid %b pready %b irq %b)",
+               s_axis_tready, m_axis_tvalid, dec_valid, pready, irq);
 
   a_ctrl_known :
   assert property (rst_n |-> !$isunknown({s_axis_tready, m_axis_tvalid, dec_valid, pready, irq}))

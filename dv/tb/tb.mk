@@ -65,7 +65,7 @@ tb_one = dir=$(TB_CASE_DIR)/$(3); \
     log=$(TB_LOG_DIR)/$(1)$(4)_$(2)_$(3).log; \
     printf '%-17s ' "$(1)$(4)"; \
     if [ "$(1)" = verilator ]; then \
-        $(MAKE) --no-print-directory -s $(TB_OUT)/vl$$inst/Vtb && \
+        $(MAKE) -f $(firstword $(MAKEFILE_LIST)) --no-print-directory -s $(TB_OUT)/vl$$inst/Vtb && \
         $(TB_DIR)/run_case.sh $$log $(TB_OUT)/vl$$inst/Vtb $$plus +verilator+seed+$(TB_SEED) \
             +verilator+error+limit+20 $(if $(4),+verilator+rand+reset+2); \
     else \
@@ -81,13 +81,13 @@ test-top: tb-cases $(if $(filter verilator,$(TB_SIMS)),tb-build)
 	$(tb_sim_check)
 	@failed=0; runs=0; \
 	for c in $(TB_CASES); do for s in $(TB_SIMS); do \
-	    runs=$$((runs + 1)); { $(call tb_one,$$s,case,$$c,,); } || failed=$$((failed + 1)); \
+	    runs=$$((runs + 1)); { $(call tb_one,$${s},case,$${c},,); } || failed=$$((failed + 1)); \
 	done; done; \
 	for t in $(TB_RESET_TESTS); do for s in $(TB_SIMS); do \
-	    runs=$$((runs + 1)); { $(call tb_one,$$s,$$t,$(TB_RESET_CASE),,); } || failed=$$((failed + 1)); \
+	    runs=$$((runs + 1)); { $(call tb_one,$${s},$${t},$(TB_RESET_CASE),,); } || failed=$$((failed + 1)); \
 	done; done; \
 	for c in $(TB_RANDOM_CASES); do for s in $(TB_SIMS); do \
-	    runs=$$((runs + 1)); { $(call tb_one,$$s,case,$$c,_random,); } || failed=$$((failed + 1)); \
+	    runs=$$((runs + 1)); { $(call tb_one,$${s},case,$${c},_random,); } || failed=$$((failed + 1)); \
 	done; done; \
 	echo "test-top: $$((runs - failed)) of $$runs runs passed"; \
 	[ $$failed -eq 0 ]
@@ -97,7 +97,7 @@ test-case: $(TB_CASE_DIR)/$(CASE).stamp
 	$(tb_sim_check)
 	@$(if $(CASE),,echo "test-case: give CASE=name"; exit 1;) \
 	failed=0; \
-	for s in $(TB_SIMS); do { $(call tb_one,$$s,$(TEST),$(CASE),,); } || failed=1; done; \
+	for s in $(TB_SIMS); do { $(call tb_one,$${s},$(TEST),$(CASE),,); } || failed=1; done; \
 	[ $$failed -eq 0 ]
 
 # -----------------------------------------------------------------------------
@@ -112,7 +112,7 @@ timing: $(foreach c,$(TB_TIMING_CASES),$(TB_CASE_DIR)/$(c).stamp) \
 	$(tb_sim_check)
 	@failed=0; \
 	for c in $(TB_TIMING_CASES); do \
-	    { $(call tb_one,$(TB_TIMING_SIM),case,$$c,,+sweep_budget=$(TB_SWEEP_BUDGET)); } || failed=1; \
+	    { $(call tb_one,$(TB_TIMING_SIM),case,$${c},,+sweep_budget=$(TB_SWEEP_BUDGET)); } || failed=1; \
 	done; \
 	logs="$(foreach c,$(TB_TIMING_CASES),$(TB_LOG_DIR)/$(TB_TIMING_SIM)_case_$(c).log)"; \
 	awk -v budget=$(TB_SWEEP_BUDGET) ' \
