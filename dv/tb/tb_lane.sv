@@ -110,6 +110,8 @@ module tb_lane #(
   // ===========================================================================
   string      case_dir;
   string      tag;
+  string      declog_name;
+  int         declog_fd = 0;
   stim_cmd_t  stim_q[$];
   apb_cmd_t   apb_q[$];
   dec_rec_t   dec_q[$];
@@ -434,6 +436,11 @@ module tb_lane #(
     if (!$value$plusargs("case=%s", case_dir)) $fatal(1, "%s no +case=DIR given", tag);
     if (!$value$plusargs("sweep_budget=%d", sweep_budget)) sweep_budget = 0;
     if (!$value$plusargs("max_errors=%d", max_errors)) max_errors = 20;
+    if ($value$plusargs("declog=%s", declog_name)) begin
+      if (INSTANCES > 1) declog_name = $sformatf("%s.%0d", declog_name, INDEX);
+      declog_fd = $fopen(declog_name, "w");
+      if (declog_fd == 0) $fatal(1, "%s cannot open decision log %s", tag, declog_name);
+    end
     load_params();
     if (case_instances != INSTANCES)
       $fatal(1, "%s case has %0d instances, testbench built for %0d", tag, case_instances, INSTANCES);
@@ -842,6 +849,9 @@ module tb_lane #(
         dec_pos = dec_pos + 1;
       end
       dec_seen = dec_seen + 1;
+      if (declog_fd != 0)
+        $fdisplay(declog_fd, "%0d %0d %0d %04h %04h %0d %0d %0d", seen.seq, seen.range, seen.hit,
+                  seen.level, seen.threshold, seen.depth, seen.first, seen.last);
       if (!dec_first && prev_dec_cycle >= 0) begin
         if (int'(longint'(cycle) - prev_dec_cycle) < spacing_min) spacing_min = int'(longint'(cycle) - prev_dec_cycle);
         if (int'(longint'(cycle) - prev_dec_cycle) > spacing_max) spacing_max = int'(longint'(cycle) - prev_dec_cycle);
