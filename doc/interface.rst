@@ -296,8 +296,9 @@ Bit  Name       Set when
 7.1 Access
 ----------
 
-The APB4 port has no wait states. ``pready`` is high whenever reset is not
-asserted. ``pslverr`` is raised, and the access has no effect, for an
+The APB4 port has no wait states. ``pready`` is low while ``rst_n`` is low
+and for the two cycles after it rises, while the reset synchronizer releases
+the block, and high from then on. ``pslverr`` is raised, and the access has no effect, for an
 unmapped address, a write to a read-only register, a write with ``pstrb``
 other than 4'hF, a configuration write that fails its range check, and a
 write to a shadow register while a commit is pending. A write takes effect
@@ -423,7 +424,8 @@ is detected with the constants that belong to its own M.
   next group that starts.
 
 While a commit is pending every shadow write is refused with ``pslverr``, and
-a further COMMIT write has no effect. The copy raises
+a further COMMIT write has no effect on the commit but still sets ENABLE and
+HOLD. The copy raises
 IRQ_STATUS.COMMIT_DONE. ACT_CFG shows the active detector configuration and
 ACT_INTEG the M that the next group will use.
 
