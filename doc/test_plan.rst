@@ -1,0 +1,307 @@
+.. ============================================================================
+.. test_plan.rst : features, cover points and the cases that reach them
+.. ============================================================================
+
+=====================================
+Papakura-CFAR Test Plan
+=====================================
+
+1 Method
+========
+
+Every feature of the block is checked at the top level by a named case. The
+reference model writes each case's stimulus and every expected decision and
+record, and the testbench compares the decision port and the report stream
+with them bit for bit, together with the register reads and ``pslverr``
+values that the case expects. The port checker and the unit checkers run
+their assertions throughout.
+
+Each feature has a cover point in the bound checker ``pk_cfar_cov``. ``make
+coverage`` runs every case on a coverage build, merges the runs, and fails
+when line or branch coverage of ``rtl/`` is below 90%, an exclusion lacks a
+reason or no longer matches, or a cover point listed here is not hit by the
+case named beside it. Exclusions are kept, each with its reason, in
+``dv/coverage/exclusions.txt``.
+
+The runs are the named cases, the three reset tests on ``reset_defaults``
+(``reset_input``, ``reset_detect`` and ``reset_sink``) and the random
+initial state runs (``smoke_ca_random`` and ``reset_defaults_random``).
+
+2 Detection
+===========
+
+2.1 Modes, rows and sweep ends
+------------------------------
+
+Every mode is covered with the full constant row and with the edge row at
+both ends of a sweep, sampled on the first walk beat of each slot. The
+decisions are checked against the model.
+
+=====================  ==================  ===================================
+Cover point            Case                Feature
+=====================  ==================  ===================================
+c_ca_full              smoke_ca            CA, both subwindows in use
+c_ca_start             smoke_ca            CA, lagging subwindow alone
+c_ca_end               smoke_ca            CA, leading subwindow alone
+c_go_full              ca_family           GO, full row
+c_go_start             ca_family           GO, edge row at the sweep start
+c_go_end               ca_family           GO, edge row at the sweep end
+c_so_full              ca_family           SO, full row
+c_so_start             ca_family           SO, edge row at the sweep start
+c_so_end               ca_family           SO, edge row at the sweep end
+c_os_full              ca_family           OS, full row
+c_os_start             ca_family           OS, edge row at the sweep start
+c_os_end               ca_family           OS, edge row at the sweep end
+c_acosd_full           acosd_accad         ACOSD, full row
+c_acosd_start          acosd_accad         ACOSD, edge row at the sweep start
+c_acosd_end            acosd_accad         ACOSD, edge row at the sweep end
+c_accad_full           acosd_accad         ACCAD, full row
+c_accad_start          acosd_accad         ACCAD, edge row at the sweep start
+c_accad_end            acosd_accad         ACCAD, edge row at the sweep end
+c_exc_full             excision            Excision, full row
+c_exc_start            excision            Excision, edge row at the sweep start
+c_exc_end              excision            Excision, edge row at the sweep end
+=====================  ==================  ===================================
+
+2.2 Censoring
+-------------
+
+The censoring points are sampled when the depth leaves the censoring unit,
+against the window size n and the lowest depth (p, or ceil(p/2) on the edge
+row) of the same slot. The reported depth and the threshold are checked
+against the model.
+
+=====================  ==================  ===================================
+Cover point            Case                Feature
+=====================  ==================  ===================================
+c_acosd_forward        acosd_accad         ACOSD forward, a cell censored
+c_acosd_backward       acosd_accad         ACOSD backward, a cell censored
+c_accad_forward        acosd_accad         ACCAD forward, a cell censored
+c_accad_backward       acosd_accad         ACCAD backward, a cell censored
+c_acosd_depth_low      review_edges        ACOSD depth at the lowest depth
+c_acosd_depth_mid      acosd_accad         ACOSD depth between the lowest
+                                           and n-2
+c_acosd_depth_one      acosd_accad         ACOSD depth n-1
+c_acosd_depth_none     acosd_accad         ACOSD depth n, nothing censored
+c_acosd_depth_edge     acosd_accad         ACOSD censoring on the edge row
+c_accad_depth_low      acosd_accad         ACCAD depth at the lowest depth
+c_accad_depth_mid      acosd_accad         ACCAD depth between the lowest
+                                           and n-2
+c_accad_depth_one      acosd_accad         ACCAD depth n-1
+c_accad_depth_none     acosd_accad         ACCAD depth n, nothing censored
+c_accad_depth_edge     acosd_accad         ACCAD censoring on the edge row
+=====================  ==================  ===================================
+
+2.3 Excision
+------------
+
+A wholly excised subwindow is covered where the loop state is written, in
+excision mode. The reused threshold and the kept count of the next cell are
+checked against the model.
+
+=====================  ==================  ===================================
+Cover point            Case                Feature
+=====================  ==================  ===================================
+c_excised_start        excision_paper      Lagging subwindow wholly excised at
+                                           the sweep start
+c_excised_mid          excision            A subwindow wholly excised with
+                                           both in use
+c_excised_end          excision            Leading subwindow wholly excised at
+                                           the sweep end
+c_excised_twice        excision_paper      Wholly excised again in the first
+                                           slot after the disabled one
+=====================  ==================  ===================================
+
+3 Input and integration
+=======================
+
+3.1 Input errors
+----------------
+
+Each row of the input error table of the interface specification has a
+point on the ingest decode. The group flags are checked in the summary
+records and the counters by register reads, both against the model.
+
+=====================  ==================  ===================================
+Cover point            Case                Feature
+=====================  ==================  ===================================
+c_in_orphan            input_errors        Sample with no open sweep
+c_in_no_trig           input_errors        Header with no trigger
+c_in_hdr_short         input_errors        Header while a sweep is open
+c_in_tlast_short       input_errors        tlast before the L-th sample
+c_in_long              input_errors        Samples past L before tlast
+c_in_overrun           overrun             First header finds no free bank
+c_in_disabled_hdr      input_errors        Header with ENABLE clear
+c_in_disable_group     input_errors        ENABLE cleared with a group open
+c_in_disable_open      input_errors        ENABLE cleared with a sweep open
+c_in_saturated         integ_m             Integrated power clipped
+=====================  ==================  ===================================
+
+3.2 Integration counts
+----------------------
+
+The group sizes below are covered when the detector takes the group, and
+the saturation point when a clipped sum is written into a group of 16
+sweeps. The levels that reach the decision port are checked against the
+model.
+
+=====================  ==================  ===================================
+Cover point            Case                Feature
+=====================  ==================  ===================================
+c_m1                   smoke_ca            M = 1
+c_m8                   integ_m             M = 8
+c_m16                  integ_m             M = 16
+c_in_saturated_m16     integ_m             Saturation at M = 16 on full-scale
+                                           input
+=====================  ==================  ===================================
+
+4 Reports
+=========
+
+The report points are checked by the record scoreboard, which accepts a
+missing detection record only when the summary of its sweep carries
+OVERFLOW and the matching dropped count, and a missing summary only when a
+later one carries MERGED and the lost count.
+
+=====================  ==================  ===================================
+Cover point            Case                Feature
+=====================  ==================  ===================================
+c_fifo_drop            sink_stall          Detection record finds the FIFO
+                                           full
+c_sum_merge            sink_stall          Summary finds its queue full and
+                                           is merged
+c_hold_sweep           registers           Sweep ends while HOLD is set
+=====================  ==================  ===================================
+
+5 Registers
+===========
+
+5.1 Errors
+----------
+
+Each cause of ``pslverr`` is covered alone, in the setup cycle of an access
+whose access cycle returns the error. The case expects ``pslverr`` on every
+access and checks that the refused write had no effect.
+
+=====================  ==================  ===================================
+Cover point            Case                Feature
+=====================  ==================  ===================================
+c_err_unmapped         config_steps        Unmapped address
+c_err_read_only        config_steps        Write to a read-only register
+c_err_strobe           config_steps        Write with pstrb other than 4'hF
+c_err_range            config_steps        Configuration out of range
+c_err_pending          config_steps        Shadow write while a commit is
+                                           pending
+=====================  ==================  ===================================
+
+5.2 COMMIT
+----------
+
+The commit points follow the paths of the shadow set to the active set. The
+decisions of every sweep are checked against the constants the model
+expects that sweep to use, and the COMMIT flag in its summary.
+
+=====================  ==================  ===================================
+Cover point            Case                Feature
+=====================  ==================  ===================================
+c_commit_immediate     smoke_ca            Copy at once, detector idle
+c_commit_pending       midsweep_reprogram  Request becomes pending
+c_commit_tagged        midsweep_reprogram  Next group takes the tag
+c_commit_at_take       midsweep_reprogram  Copy at the tagged sweep start
+c_commit_tag_drop      input_errors        Tagged group discarded, tag
+                                           passes on
+=====================  ==================  ===================================
+
+5.3 Interrupts
+--------------
+
+Every IRQ_STATUS source is covered on its event. The case reads and clears
+IRQ_STATUS and checks ``irq`` against the enables.
+
+=====================  ==================  ===================================
+Cover point            Case                Feature
+=====================  ==================  ===================================
+c_irq_sweep_done       smoke_ca            SWEEP_DONE
+c_irq_overflow         sink_stall          OVERFLOW
+c_irq_overrun          overrun             OVERRUN
+c_irq_proto            input_errors        PROTO
+c_irq_length           input_errors        LENGTH
+c_irq_sum_lost         sink_stall          SUM_LOST
+c_irq_commit_done      smoke_ca            COMMIT_DONE
+c_irq_line             registers           ``irq`` asserted
+=====================  ==================  ===================================
+
+5.4 Concurrent requests
+-----------------------
+
+Each row of the concurrent request table of the interface specification is
+covered in the cycle where the two requests meet. The outcome is checked by
+the register reads and records the model expects.
+
+=====================  ==================  ===================================
+Cover point            Case                Feature
+=====================  ==================  ===================================
+c_same_shadow_copy     same_cycle          Shadow write and the commit copy
+c_same_commit_start    same_cycle          COMMIT write and a group start
+c_same_commit_take     same_cycle          COMMIT write and a sweep start
+c_same_count_read      same_cycle          Counter read and its increment
+c_same_copy_read       same_cycle          SUM or HIST read and a sweep end
+c_same_hold_end        same_cycle          HOLD write and a sweep end
+c_same_irq_clear       same_cycle          IRQ_STATUS clear and an event on
+                                           the same bit
+c_same_enable_hdr      same_cycle          ENABLE write and a header
+c_same_trig_hdr        input_errors        Trigger and header acceptance
+c_same_sum_first       sink_stall          Summary and a later detection
+                                           both waiting
+=====================  ==================  ===================================
+
+6 Reset and instances
+=====================
+
+Reset is asserted between clock edges in mid-traffic by the reset tests,
+which then probe the ports from the first cycle after release and replay
+the case, checked against the model. The four-instance case runs four
+blocks with different configurations on one clock and one time base.
+
+=====================  ==================  ===================================
+Cover point            Case                Feature
+=====================  ==================  ===================================
+c_reset_input          reset_input         Reset with an input sweep open
+c_reset_detect         reset_detect        Reset during a detector sweep
+c_reset_sink           reset_sink          Reset with the report sink stalled
+c_reset_first_apb      reset_input         APB access completes in the first
+                                           cycle with ``pready`` high
+c_reset_first_beat     reset_input         Input beat accepted in the first
+                                           cycle with ``s_axis_tready`` high
+c_sweep_done           quad_instances      Sweeps complete in four
+                                           instances on one time base
+=====================  ==================  ===================================
+
+7 Results
+=========
+
+The figures below were measured by ``make coverage`` over all 23 runs, with
+the three exclusions applied. The whole target takes about two and a half
+minutes on eight cores, most of it in the two coverage builds.
+
+========  ===============  ================
+Unit      Lines            Branches
+========  ===============  ================
+cen       147/147 100.0%   48/48 100.0%
+common    35/35 100.0%     18/18 100.0%
+csr       294/295 99.7%    91/92 98.9%
+exc       103/103 100.0%   37/38 97.4%
+ing       272/274 99.3%    91/94 96.8%
+rank      290/290 100.0%   56/56 100.0%
+rpt       148/151 98.0%    37/40 92.5%
+thr       220/226 97.3%    70/70 100.0%
+win       397/397 100.0%   61/61 100.0%
+Total     1906/1918 99.4%  509/517 98.5%
+========  ===============  ================
+
+Of the 90 cover points, 80 are hit. No case yet merges a summary
+(``c_sum_merge`` and ``c_irq_sum_lost``), and the eight ``same_cycle``
+points of Section 5.4 wait for that case, so the target fails. The
+saturating branches of the CA, GO, SO and ACCAD thresholds are reached only
+in the random initial state runs, from pipeline contents before the first
+sweep, and no case drives a threshold to saturation.

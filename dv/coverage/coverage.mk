@@ -1,0 +1,72 @@
+# =============================================================================
+# coverage.mk : line, branch and cover point coverage of the RTL
+# =============================================================================
+# Included from the top Makefile after tb.mk, whose case list, case folders
+# and reset tests it reuses. Every case runs on a coverage build of the
+# top-level testbench with the test plan's cover points bound in.
+
+BUILD_DIR ?= build
+PYTHON    ?= python3
+VERILATOR ?= verilator
+NPROC     ?= $(shell nproc)
+RTL_F     ?= rtl/pk_cfar.f
+
+COV_DIR     := dv/coverage
+COV_OUT     := $(BUILD_DIR)/cov
+COV_MIN     ?= 90
+COV_SEED    ?= 1
+COV_TOOL    ?= verilator_coverage
+COV_PLAN    := doc/test_plan.rst
+COV_EXCLUDE := $(COV_DIR)/exclusions.txt
+
+# Compiled without optimisation, since the C++ build takes far longer than
+# every run together.
+COV_VERILATOR := $(VERILATOR) --binary --timing --assert --build-jobs $(NPROC) \
+                 --coverage-line --coverage-user --output-split 4000 \
+                 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+
+COV_SOURCES := $(wildcard dv/tb/*.sv dv/checkers/pk_cfar_port_chk.sv) dv/tb/tb.f \
+               dv/checkers/pk_cfar_cov.sv $(wildcard rtl/*.v rtl/*/*.v rtl/include/*.vh) $(RTL_F)
+
+# Runs: every named case, the reset tests and the random initial state cases
+COV_CASES       ?= $(TB_CASES)
+COV_RESET_TESTS ?= $(TB_RESET_TESTS)
+COV_RESET_CASE  ?= $(TB_RESET_CASE)
+COV_RANDOM      ?= $(TB_RANDOM_CASES)
+
+.PHONY: coverage coverage-build coverage-report
+
+# -----------------------------------------------------------------------------
+# Builds, one per instance count
+# -----------------------------------------------------------------------------
+$(COV_OUT)/vl%/Vtb: $(COV_SOURCES)
+	@mkdir -p $(COV_OUT)
+	$(COV_VERILATOR) -Mdir $(COV_OUT)/vl$* -f $(RTL_F) -f dv/tb/tb.f dv/checkers/pk_cfar_cov.sv \
+	    --top-module tb -GINSTANCES=$* --x-assign unique --x-initial unique -o Vtb \
+	    >$(COV_OUT)/vl$*.log 2>&1 || { tail -n 20 $(COV_OUT)/vl$*.log; exit 1; }
+
+coverage-build:
+	@$(MAKE) -f $(firstword $(MAKEFILE_LIST)) --no-print-directory -j 2 \
+	    $(COV_OUT)/vl1/Vtb $(COV_OUT)/vl4/Vtb
+
+# -----------------------------------------------------------------------------
+# Runs in parallel, one coverage file each, then the report
+# -----------------------------------------------------------------------------
+coverage: tb-cases coverage-build
+	@rm -rf $(COV_OUT)/runs $(COV_OUT)/logs $(COV_OUT)/failed.txt
+	@mkdir -p $(COV_OUT)/runs $(COV_OUT)/logs
+	@{ for c in $(COV_CASES); do echo "$$c $(TB_CASE_DIR)/$$c case"; done; \
+	   for t in $(COV_RESET_TESTS); do echo "$$t $(TB_CASE_DIR)/$(COV_RESET_CASE) $$t"; done; \
+	   for c in $(COV_RANDOM); do echo "$${c}_random $(TB_CASE_DIR)/$$c case random"; done; } \
+	 | xargs -P $(NPROC) -L 1 sh -c '$(COV_DIR)/run_cov.sh $(COV_OUT) "$$0" "$$1" "$$2" $(COV_SEED) $$3'
+	@status=0; $(COV_REPORT) || status=1; \
+	if [ -s $(COV_OUT)/failed.txt ]; then \
+	    echo "coverage: runs failed: $$(tr '\n' ' ' <$(COV_OUT)/failed.txt)"; status=1; fi; \
+	exit $$status
+
+# the report alone, on the runs already made
+coverage-report:
+	@$(COV_REPORT)
+
+COV_REPORT = $(PYTHON) $(COV_DIR)/cov_report.py --out $(COV_OUT)/report --tool $(COV_TOOL) \
+             --min $(COV_MIN) --exclusions $(COV_EXCLUDE) --plan $(COV_PLAN) $(COV_OUT)/runs/*.dat
