@@ -9,6 +9,9 @@ BUILD_DIR     ?= build
 PYTHON        ?= python3
 VERILATOR     ?= verilator
 SIM_VERILATOR ?= $(VERILATOR) --binary --timing --assert --build-jobs 0
+# The checkers look back up to 16 cycles with $$past and compare narrow
+# counters with integer constants. The RTL itself is linted with -Wall.
+TB_VLT_WAIVE  := -Wno-TICKCOUNT -Wno-WIDTHEXPAND
 RTL_F         ?= rtl/pk_cfar.f
 
 TB_DIR      := dv/tb
@@ -41,7 +44,7 @@ TB_MODEL   := $(wildcard dv/model/*.py dv/model/pkmodel/*.py)
 # -----------------------------------------------------------------------------
 # One Verilator binary per instance count, 1 or 4.
 $(TB_OUT)/vl%/Vtb: $(TB_SOURCES)
-	$(SIM_VERILATOR) -Mdir $(TB_OUT)/vl$* -f $(RTL_F) -f $(TB_DIR)/tb.f --top-module tb \
+	$(SIM_VERILATOR) $(TB_VLT_WAIVE) -Mdir $(TB_OUT)/vl$* -f $(RTL_F) -f $(TB_DIR)/tb.f --top-module tb \
 	    -GINSTANCES=$* --x-assign unique --x-initial unique -o Vtb >$(TB_OUT)/vl$*.log 2>&1 \
 	    || { tail -n 20 $(TB_OUT)/vl$*.log; exit 1; }
 
