@@ -132,10 +132,15 @@ Header while a sweep is open                   The open sweep ends short, SHORT 
                                                The header starts the next sweep.
 Sample with ``tlast`` before the L-th sample   The sweep ends short, SHORT flag, CNT_LENGTH + 1
 L-th sample without ``tlast``                  The sweep ends. Further samples up to and including the
-                                               next ``tlast`` are dropped, and if there is at least one,
-                                               LONG flag and CNT_LENGTH + 1
+                                               next ``tlast`` or header are dropped, and if there is at
+                                               least one, LONG flag and CNT_LENGTH + 1, counted when the
+                                               run ends. When the sweep was the last of its group, the
+                                               group is already queued, and LONG passes to the next group
+                                               that starts.
 First header of a group finds no free bank     Overrun. The whole sweep is dropped, CNT_OVERRUN + 1, and
-                                               the next group that starts carries the OVERRUN flag
+                                               the next group that starts carries the OVERRUN flag. A
+                                               missing trigger on that header still counts in
+                                               CNT_PROTO.
 CTRL.ENABLE clear at the first header          The sweep is dropped without counting
 CTRL.ENABLE cleared while a group is open      The group is discarded and its bank freed. The rest of
                                                an open sweep is dropped without counting. The next
@@ -143,8 +148,15 @@ CTRL.ENABLE cleared while a group is open      The group is discarded and its ba
 Integrated power clipped at 2^36 - 1           SATURATED flag
 =============================================  ===========================================================
 
-While ENABLE is clear every beat is accepted and dropped without counting. A
-dropped sweep (overrun or disabled) still consumes a trigger.
+While ENABLE is clear every beat is accepted and dropped without counting,
+including the end of a run of samples past L. A dropped sweep (overrun or
+disabled) still consumes a trigger. A discarded group takes its flags with
+it, OVERRUN and a passed-on LONG included, while a commit tag passes to the
+next group that starts.
+
+A completed group is queued for the detector, and counted in CNT_GROUPS, 5
+cycles after the beat that completes it. A group starts in the cycle its
+first header is accepted.
 
 4 Detection
 ===========
