@@ -36,7 +36,7 @@ case $mode in
     *)     bound="mode unknown" ;;
 esac
 
-printf 'formal: %-20s %-8s %-28s %5d s\n' "$name" "$status" "$bound" "$seconds"
+printf 'formal: %-24s %-6s %-28s %5d s\n' "$name" "$status" "$bound" "$seconds"
 if [ "$status" != PASS ]; then
     grep -E "Assert failed|Unreached cover|counterexample|trace|ERROR|TIMEOUT" "$work.log" | head -n 8
     echo "formal: $name log in $work.log"

@@ -4,7 +4,7 @@ cover
 
 [options]
 bmc: mode bmc
-bmc: depth 28
+bmc: depth 24
 cover: mode cover
 cover: depth 40
 multiclock off

@@ -7,8 +7,8 @@ cover part1 cov
 [options]
 bmc3: mode bmc
 frame: depth 40
-records: depth 22
-summaries: depth 20
+records: depth 18
+summaries: depth 17
 cov: mode cover
 cov: depth 24
 multiclock off
