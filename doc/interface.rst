@@ -314,8 +314,11 @@ the block, and high from then on. ``pslverr`` is raised, and the access has no e
 unmapped address, a write to a read-only register, a write with ``pstrb``
 other than 4'hF, a configuration write that fails its range check, and a
 write to a shadow register while a commit is pending. A write takes effect
-at the end of its access cycle. Any event in the same cycle sees the value
-before the write. A read returns the value at the start of its access cycle.
+at the end of its access cycle (``penable`` high), and an event in that
+cycle sees the value before the write. A read samples its register in its
+setup cycle (``psel`` high, ``penable`` low), so it returns the value before
+any event in that cycle. A shadow write is refused when a commit is pending
+at the start of its access cycle.
 
 7.2 Map
 -------
@@ -464,7 +467,8 @@ Bit  Name         Event
 =====================
 
 Wherever two requests meet on one register or resource, the outcome is given
-in the table below.
+in the table below. For a read, the cycle is its setup cycle, and for a
+write, its access cycle.
 
 ===============================================  ============================================
 Requests in one cycle                            Outcome
