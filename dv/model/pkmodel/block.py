@@ -4,6 +4,7 @@
 from . import readings, regs
 from .arith import POW_MAX, levels
 from .detector import DetectorSet, detect_sweep
+from .report import ReportQueues
 from .timing import P, SLOT, Ambiguous, Thread, barrier, before, order
 
 
@@ -19,9 +20,11 @@ class History:
         if value != current:
             self.entries.append((event, value))
 
-    def at(self, event):
+    def at(self, event, ignore=None):
         value = self.initial
         for source, v in self.entries:
+            if source is ignore:
+                continue
             if order(source, event) < 0:
                 value = v
             else:
@@ -65,7 +68,7 @@ def pack_iq(i, q, junk=None):
 
 
 class Block:
-    def __init__(self, sink_ready_pct=100):
+    def __init__(self, sink_ready_pct=100, stall=None):
         self.stim = Thread("stim")
         self.apb = Thread("apb")
         self.det = Thread("det")
@@ -73,6 +76,10 @@ class Block:
         self.last = {"stim": None, "apb": None}
         self.in_run = False
         self.backpressure = sink_ready_pct < 100
+        self.stall = stall
+        self.stall_queues = None
+        self.stall_records = 0
+        self.stall_release = None
 
         # registers
         self.shadow = regs.reset_shadow()
@@ -290,7 +297,7 @@ class Block:
         if self.group is not None and self.sweep_open:
             g = self.group
             if len(self.enable.entries) > 1:
-                self._observe(e, lambda: self.enable.at(e))
+                self._observe(e, lambda: self._beat_enable(e, g))
             total = g.power[self.pos] + power
             if total > POW_MAX:
                 total = POW_MAX
@@ -320,6 +327,14 @@ class Block:
         elif self._observe(e, lambda: self.enable.at(e)):
             self._count(regs.CNT_PROTO, e)
             self._irq(regs.IRQ_PROTO, e)
+
+    def _beat_enable(self, e, g):
+        """ENABLE as a beat of the open group g sees it.
+
+        The write that discards g may race the beat, because the beat is
+        lost with the group whichever of the two comes first.
+        """
+        return self.enable.at(e, ignore=g.free_event if g.discarded else None)
 
     def _finish_long(self, e):
         if self.long_count == 0:
@@ -363,7 +378,10 @@ class Block:
         g.start_det = self._det_event("start %d" % g.seq)
         last_slot = det.t + P["prologue"] + SLOT * (g.length - 1)
         end = last_slot + P["decision"]
-        release = last_slot - SLOT + P["release"] * (end - last_slot + SLOT)
+        if readings.BANK_FREE == "read":
+            release = last_slot + 1 + (SLOT - 1) * P["release"]
+        else:
+            release = last_slot - SLOT + P["release"] * (end - last_slot + SLOT)
         g.release = self._det_event("release %d" % g.seq, release)
         det.t = end
         g.end = self._det_event("end %d" % g.seq)
@@ -396,6 +414,52 @@ class Block:
         g.hist = hist
         self._count(regs.CNT_SWEEPS, g.end)
         self._irq(regs.IRQ_SWEEP_DONE, g.end)
+        if self.stall is not None and not self.backpressure:
+            self._stalled_sink(g, hits)
+
+    # -------------------------------------------------------------------------
+    # Sink stalled over a run of groups
+    # -------------------------------------------------------------------------
+    # The sink holds tready low from the first decision of group `first`
+    # until the last decision of group `last` and is always ready otherwise,
+    # so nothing is sent during the stall and the queues drain before and
+    # after it. Every summary of the run is queued at its sweep end. The
+    # first summary cannot leave until the detection records of its sweep
+    # ahead of it have been sent, which takes three beats each, so a run
+    # whose first group has a full FIFO of detections also queues the last
+    # summary before any summary leaves. Which detection record is the first
+    # dropped depends on the output stage, so only the certain outcomes are
+    # modelled: the merges, and an overflow once more records were made
+    # than the FIFO and the output stage can hold.
+    STAGE_RECORDS = 2
+
+    def _stalled_sink(self, g, hits):
+        first, last = self.stall
+        if not first <= g.seq <= last:
+            return
+        if g.seq == first:
+            self.stall_queues = ReportQueues()
+            if hits < self.stall_queues.fifo_depth:
+                raise Ambiguous("stalled run starts with %d detections, fewer than the FIFO" % hits)
+        queues = self.stall_queues
+        self.stall_records += hits
+        if not queues.push_summary({"seq": g.seq, "flags": g.flags}):
+            self._count(regs.CNT_SUM_LOST, g.end)
+            self._irq(regs.IRQ_SUM_LOST, g.end)
+        if g.seq == last:
+            self.stall_release = g.end
+            if self.stall_records > queues.fifo_depth + self.STAGE_RECORDS:
+                self._irq(regs.IRQ_OVERFLOW, g.end)
+
+    def _sink_known(self, e):
+        """Bits of IRQ_STATUS that do not depend on when records were dropped."""
+        if self.backpressure:
+            return ~(regs.IRQ_OVERFLOW | regs.IRQ_SUM_LOST)
+        if self.stall is None:
+            return ~0
+        if self.stall_release is not None and order(self.stall_release, e) < 0:
+            return ~0
+        return ~regs.IRQ_OVERFLOW
 
     def _det_event(self, what, t=None):
         e = self.det.event(what, t)
@@ -642,12 +706,11 @@ class Block:
         if addr == regs.IRQ_ENABLE:
             return self.irq_enable.at(e), full
         if addr == regs.IRQ_STATUS:
-            known = full
-            if self.backpressure:
-                known &= ~(regs.IRQ_OVERFLOW | regs.IRQ_SUM_LOST)
-            return self._irq_status(e), known
+            return self._irq_status(e), full & self._sink_known(e)
         if addr in regs.COUNTERS:
             if self.backpressure and addr in (regs.CNT_RPT_DROP, regs.CNT_SUM_LOST):
+                return 0, 0
+            if self.stall is not None and addr == regs.CNT_RPT_DROP:
                 return 0, 0
             return self._count_at(addr, e) & full, full
         copy = self._readable_copy(e)
@@ -667,10 +730,11 @@ class Block:
                 return copy.length, full
             if addr == regs.SUM_DETS:
                 return copy.hits, full
+            sink = self.backpressure or self.stall is not None
             if addr == regs.SUM_DROPS:
-                return 0, (0 if self.backpressure else full)
+                return 0, (0 if sink else full)
             if addr == regs.SUM_FLAGS:
-                known = full & ~regs.FLAG_OVERFLOW if self.backpressure else full
+                known = full & ~regs.FLAG_OVERFLOW if sink else full
                 return copy.flags, known
         raise KeyError(addr)
 

@@ -25,7 +25,7 @@ class Case:
         if stall is not None:
             self.params["sink_stall_from"] = stall[0]
             self.params["sink_stall_until"] = stall[1]
-        self.model = Block(sink_ready_pct)
+        self.model = Block(sink_ready_pct, stall)
         self.labels = 0
         self.hold = 0
         self.enabled = 0

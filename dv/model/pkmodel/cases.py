@@ -9,7 +9,7 @@ import numpy as np
 from . import regs, stimulus
 from .case import NOISE, Case, FrontEnd, Instances
 from .detector import DetectorSet
-from .timing import Ambiguous
+from .timing import MARGIN, P, Ambiguous
 
 CA, GO, SO, OS, ACOSD, ACCAD, EXC = range(7)
 FWD, BWD = regs.FORWARD, regs.BACKWARD
@@ -1072,6 +1072,352 @@ def full_scenario(seed):
     return c
 
 
+# -----------------------------------------------------------------------------
+# sink_merge
+# -----------------------------------------------------------------------------
+# The sink stalls from the first decision of group 1 to the last of group 7.
+# Summaries 1 to 4 fill their queue and summaries 5, 6 and 7 merge into
+# summary 4, each with a flag of its own.
+MERGE_FIRST = 1
+MERGE_LAST = 7
+
+
+def sink_merge(seed):
+    c = Case("sink_merge", seed, stall=(MERGE_FIRST, MERGE_LAST))
+    model = c.model
+    length = 64
+    model.write(regs.IRQ_ENABLE, regs.IRQ_MASK)
+    c.configure(mode=CA, n=8, p=4, g=0, m=1, length=length,
+                scalars=offsets(ca=2.0, edge_extra=0.0))
+    c.sync()
+    for k in range(MERGE_LAST + 2):
+        i, q = c.scene(length, targets=[(3 * j + k % 3, 25) for j in range(1, 21)])
+        azim = 0x1100 + k
+        if k == MERGE_FIRST + 4:
+            c.group([(i, q)], azim=azim, trig=None)
+        elif k == MERGE_FIRST + 5:
+            c.group([(i[:40], q[:40])], azim=azim)
+        elif k == MERGE_FIRST + 6:
+            model.stim_wait(k - 2)
+            c.sync()
+            c.ctrl(enable=1, commit=True)
+            c.sync()
+            c.group([(i, q)], azim=azim)
+        else:
+            c.group([(i, q)], azim=azim)
+    c.sync()
+    model.apb_wait(MERGE_LAST + 1)
+    model.idle(8)
+    for addr in (regs.IRQ_STATUS, regs.CNT_SUM_LOST, regs.CNT_GROUPS, regs.CNT_SWEEPS,
+                 regs.CNT_PROTO, regs.CNT_LENGTH, regs.SUM_SEQ, regs.SUM_FLAGS):
+        model.read(addr)
+    model.write(regs.IRQ_STATUS, regs.IRQ_MASK)
+    model.read(regs.IRQ_STATUS)
+    flags = [g.flags for g in model.completed[MERGE_FIRST + 4:MERGE_LAST + 1]]
+    assert flags == [regs.FLAG_NO_TRIG, regs.FLAG_SHORT, regs.FLAG_COMMIT], flags
+    return c
+
+
+# -----------------------------------------------------------------------------
+# apb_errors
+# -----------------------------------------------------------------------------
+# Addresses that are not a multiple of four are unmapped, including those
+# inside a mapped word. Each write would change the word it falls in.
+UNALIGNED_WRITES = [
+    (0x005, 0x00000003),                       # CTRL: ENABLE and COMMIT
+    (0x006, 0x00000001),
+    (0x007, 0x00000001),
+    (0x00E, regs.det_cfg(OS, 0, 0, 8, 4, 6)),  # DET_CFG
+    (0x011, 0x00000004),                       # INTEG
+    (0x015, 0x00000040),                       # SWEEP_LEN
+    (0x021, 0x00001234),                       # OFF_CA_FULL
+    (0x061, 0x0000007F),                       # IRQ_STATUS
+    (0x066, 0x0000007F),                       # IRQ_ENABLE
+    (0x107, 0x00012345),                       # CEN_FULL[1]
+    (0x386, 0x00054321),                       # THR_EDGE[1]
+]
+UNALIGNED_READS = [0x001, 0x002, 0x003, 0x005, 0x00D, 0x062, 0x081, 0x0A2, 0x0BF,
+                   0x102, 0x203, 0x401, 0x4C1]
+
+
+def apb_errors(seed):
+    c = Case("apb_errors", seed)
+    model = c.model
+    length = 64
+    c.configure(mode=CA, n=16, p=8, g=2, kos=12, m=1, length=length, scalars=offsets(),
+                tables=censor_tables(16, 0x111, 0x222, 0x333, 0x444), commit=False)
+    c.ctrl(enable=0, commit=True)
+    model.read(regs.IRQ_STATUS)
+    for addr in UNALIGNED_READS:
+        model.read(addr)
+    for addr, value in UNALIGNED_WRITES:
+        assert model.write(addr, value) == 1
+    for addr in (regs.CTRL, regs.STATUS, regs.DET_CFG, regs.INTEG, regs.SWEEP_LEN,
+                 regs.OFF_CA_FULL, regs.IRQ_STATUS, regs.IRQ_ENABLE, regs.cen_full(1),
+                 regs.thr_edge(1), regs.ACT_CFG, regs.ACT_INTEG):
+        model.read(addr)
+
+    # ENABLE is still clear, so this sweep is dropped
+    c.sync()
+    i, q = c.scene(length, targets=[(20, 20)])
+    c.sweep(i, q, azim=0x1200)
+    c.sync()
+    model.idle(200)
+    model.read(regs.CNT_GROUPS)
+    model.read(regs.STATUS)
+
+    # the same accesses with the block running
+    c.ctrl(enable=1)
+    c.sync()
+    i, q = c.scene(length, targets=[(20, 20), (45, 20)])
+    c.sweep(i, q, azim=0x1201)
+    c.sync()
+    for addr in UNALIGNED_READS[:4]:
+        model.read(addr)
+    for addr, value in UNALIGNED_WRITES[:2]:
+        assert model.write(addr, value) == 1
+    model.apb_wait(0)
+    model.idle(8)
+    for addr in (regs.CTRL, regs.CNT_GROUPS, regs.SUM_AZIM, regs.SUM_DETS, regs.ACT_CFG,
+                 regs.IRQ_STATUS):
+        model.read(addr)
+    return c
+
+
+# -----------------------------------------------------------------------------
+# enable_midsweep
+# -----------------------------------------------------------------------------
+# ENABLE is cleared while the samples of a sweep arrive without gaps. The
+# beats around the write may fall on either side of it, which changes
+# nothing, because a beat is lost with the discarded group or dropped. Both
+# threads leave the last decision of the previous group in the same cycle,
+# so the write falls on one input phase in the first run of a pair and on
+# the other in the second, and one of them has a beat accepted in the first
+# cycle with ENABLE clear.
+MIDSWEEP_IDLE = 60
+
+
+def race_write(c, i, q, write):
+    """Send one sweep without gaps and make the APB write among its beats."""
+    model = c.model
+    planned = model.apb.t + P["access"] - 1
+    done = False
+    for k in range(len(i)):
+        if not done and model.stim.t.mean() + 1 >= planned.mean():
+            write()
+            done = True
+        model.sample(int(i[k]), int(q[k]), tlast=(k == len(i) - 1))
+    assert done
+
+
+def enable_midsweep(seed):
+    c = Case("enable_midsweep", seed)
+    model = c.model
+    length = 64
+    c.configure(mode=CA, n=16, p=8, g=2, kos=12, m=1, length=length, scalars=offsets())
+    c.sync()
+    c.group([c.scene(length, targets=[(12, 20)])], azim=0x1300)
+    for run in range(4):
+        m = 1 + run // 2
+        if run == 2:
+            c.wait_both(len(model.completed) - 1)
+            c.sync()
+            c.configure(mode=CA, n=16, p=8, g=2, kos=12, m=2, length=length,
+                        scalars=offsets())
+        c.wait_both(len(model.completed) - 1)
+        c.sync()
+        model.idle(MIDSWEEP_IDLE + run % 2)
+        for sweep in range(m):
+            i, q = c.scene(length, targets=[(20 + run, 20)])
+            model.trig_pulse()
+            model.gap(3)
+            model.header(0x1310 + 0x10 * run + sweep)
+            if sweep < m - 1:
+                for k in range(length):
+                    model.sample(int(i[k]), int(q[k]), tlast=(k == length - 1))
+                model.idle(2 * length + 8)
+            else:
+                race_write(c, i, q, lambda: c.ctrl(enable=0))
+        # beats with ENABLE clear are dropped without counting
+        for k in range(3):
+            model.sample(100, 100, tlast=(k == 2))
+        c.sync()
+        c.ctrl(enable=1)
+        c.sync()
+        sweeps = [c.scene(length, targets=[(30 + run, 20)]) for _ in range(m)]
+        c.group(sweeps, azim=0x1318 + 0x10 * run, throttle=False)
+    c.sync()
+    model.apb_wait(len(model.completed) - 1)
+    model.idle(8)
+    for addr in (regs.CNT_GROUPS, regs.CNT_SWEEPS, regs.CNT_PROTO, regs.CNT_LENGTH,
+                 regs.CNT_OVERRUN, regs.SUM_SEQ, regs.SUM_AZIM, regs.SUM_FLAGS,
+                 regs.IRQ_STATUS, regs.STATUS):
+        model.read(addr)
+    assert len(model.completed) == 5
+    return c
+
+
+# -----------------------------------------------------------------------------
+# long_last
+# -----------------------------------------------------------------------------
+# A group whose last sweep runs past L is complete at its L-th sample, and
+# the LONG flag of the dropped run-on goes to the next group that starts.
+# Every long group completes while the detector is busy with the group
+# before, so the sweep start is never measured from a run-on tlast.
+def long_last(seed):
+    c = Case("long_last", seed)
+    model = c.model
+    length = 64
+    c.configure(mode=CA, n=16, p=8, g=2, kos=12, m=1, length=length, scalars=offsets())
+    c.sync()
+
+    # group 1 ends at its 64th sample and the two samples after it are dropped
+    c.sweep(*c.scene(length, targets=[(20, 20)]), azim=0x1400)
+    i, q = c.scene(length + 2, targets=[(10, 20), (63, 20), (64, 25), (65, 25)])
+    c.sweep(i, q, azim=0x1401)
+    c.sync()
+    model.apb_wait(1)
+    model.idle(8)
+    for addr in (regs.SUM_FLAGS, regs.CNT_LENGTH, regs.CNT_PROTO, regs.CNT_GROUPS,
+                 regs.IRQ_STATUS):
+        model.read(addr)
+    model.write(regs.IRQ_STATUS, regs.IRQ_MASK)
+    c.sync()
+
+    # group 2, a normal sweep, carries the LONG of group 1
+    c.sweep(*c.scene(length, targets=[(40, 20)]), azim=0x1402)
+
+    # M = 2: a long first sweep, a long last sweep, then a normal group
+    c.sync()
+    c.configure(mode=CA, n=16, p=8, g=2, kos=12, m=2, length=length, scalars=offsets())
+    c.sync()
+    c.group([c.scene(length + 1, targets=[(7, 20)]), c.scene(length, targets=[(52, 20)])],
+            azim=0x1410)
+    c.group([c.scene(length, targets=[(5, 20)]), c.scene(length + 5, targets=[(50, 20)])],
+            azim=0x1420)
+    c.group([c.scene(length, targets=[(9, 20)])] * 2, azim=0x1430)
+    c.sync()
+    model.apb_wait(len(model.completed) - 1)
+    model.idle(8)
+    for addr in (regs.SUM_FLAGS, regs.CNT_LENGTH, regs.CNT_PROTO, regs.CNT_GROUPS,
+                 regs.IRQ_STATUS):
+        model.read(addr)
+    flags = [g.flags & regs.FLAG_LONG for g in model.completed]
+    assert flags == [0, 0, regs.FLAG_LONG, regs.FLAG_LONG, 0, regs.FLAG_LONG], flags
+    return c
+
+
+# -----------------------------------------------------------------------------
+# two_ready
+# -----------------------------------------------------------------------------
+# Group 0 is detected while group 1 completes in the other bank. After the
+# last bank read of group 0 and before its last decision, a one-beat group 2
+# completes in the bank just freed, so both banks are ready when group 0
+# ends. Group 1 must be detected before group 2.
+# Sweep start after the completing beat with the detector idle, and the
+# latest queueing of a completed group after its last beat, in cycles
+TWO_READY_START = 5
+TWO_READY_QUEUE = 8
+
+
+def two_ready(seed):
+    c = Case("two_ready", seed)
+    model = c.model
+    length = 64
+    c.configure(mode=CA, n=16, p=8, g=2, kos=12, m=1, length=length, scalars=offsets())
+    c.sync()
+    for pair in range(2):
+        first = len(model.completed)
+        c.sweep(*c.scene(length, targets=[(10 + pair, 20)]), azim=0x1500 + 0x10 * pair)
+        detected = model.completed[first]
+        c.sweep(*c.scene(length, targets=[(40 + pair, 20)]), azim=0x1501 + 0x10 * pair,
+                lead_gap=2)
+
+        # the header of group 2 comes just after the bank of group 0 is free
+        model.trig_pulse()
+        model.gap(int((detected.release.t + MARGIN - model.stim.t).max()) + 1 + pair)
+        model.header(0x1502 + 0x10 * pair)
+        model.sample(30000, -30000, tlast=True)
+        # with the design's own figures group 2 is queued before group 0 ends
+        figures = P["ready"] + P["start"] == TWO_READY_START
+        queued = model.completed[-1].complete.t + TWO_READY_QUEUE
+        assert np.all((queued < detected.end.t)[figures]), (queued, detected.end.t)
+        model.stim_wait(first + 2)
+    c.sync()
+    model.apb_wait(len(model.completed) - 1)
+    model.idle(8)
+    for addr in (regs.CNT_GROUPS, regs.CNT_SWEEPS, regs.CNT_OVERRUN, regs.CNT_LENGTH,
+                 regs.SUM_SEQ, regs.SUM_AZIM, regs.SUM_FLAGS):
+        model.read(addr)
+    order = [(g.seq, g.azim) for g in model.completed]
+    assert order == [(0, 0x1500), (1, 0x1501), (2, 0x1502),
+                     (3, 0x1510), (4, 0x1511), (5, 0x1512)], order
+    return c
+
+
+# -----------------------------------------------------------------------------
+# recip_depths
+# -----------------------------------------------------------------------------
+# Windows and depths that use the reciprocal entries 37 to 44: CA at N = 40,
+# 42 and 44, and ACCAD forward at N = 48 with runs of 5 to 11 strong
+# interferers, each censored, so that the depth is 48 less their count.
+def recip_depths(seed):
+    c = Case("recip_depths", seed)
+    length = 160
+    for step, n in enumerate((40, 42, 44)):
+        sweeps = [c.scene(length, targets=end_targets(length, n, 2))]
+        c.step([(sweeps, 0x1600 + step)], mode=CA, n=n, p=n // 2, g=2, kos=3 * n // 4, m=1,
+               length=length, scalars=offsets(ca=2.0 + 0.25 * step))
+    length = 256
+    groups = []
+    for count in range(5, 12):
+        start = 40 + 2 * count
+        cells = [start + 2 * j for j in range(count)]
+        targets = [(x, 30) for x in cells] + [(length - 40, 15)]
+        groups.append(([c.scene(length, targets=targets)], 0x1610 + count))
+    c.step(groups, mode=ACCAD, direction=FWD, n=48, p=24, g=2, kos=36, m=1, length=length,
+           scalars=offsets(), tables=accad_tables(48))
+    depths = set()
+    for g in c.model.completed[3:]:
+        depths.update(d for _, _, _, d in g.decisions)
+    assert set(range(37, 44)) <= depths, sorted(depths)
+    return c
+
+
+# -----------------------------------------------------------------------------
+# thr_saturation
+# -----------------------------------------------------------------------------
+# Offsets and factors at their largest values, so every threshold saturates
+# at 0xFFFF, which no level reaches.
+def thr_saturation(seed):
+    c = Case("thr_saturation", seed)
+    length = 96
+    full = 0xFFFF
+    scalars = {}
+    for base in (regs.OFF_CA_FULL, regs.OFF_GO_FULL, regs.OFF_SO_FULL, regs.OFF_OS_FULL,
+                 regs.EXC_GAM_FULL):
+        scalars[base] = full
+        scalars[base + regs.EDGE_DELTA] = full
+    scalars[regs.EXC_C0_FULL] = q610(2.0)
+    scalars[regs.EXC_C0_FULL + regs.EDGE_DELTA] = q610(2.0)
+    steps = [(CA, FWD, {}), (GO, FWD, {}), (SO, FWD, {}), (OS, FWD, {}),
+             (ACCAD, FWD, censor_tables(24, q812(9.0), 0xFFFFF, q812(12.0), 0xFFFFF)),
+             (ACCAD, BWD, censor_tables(24, q812(9.0), 0xFFFFF, q812(12.0), 0xFFFFF)),
+             (ACOSD, FWD, censor_tables(24, q610(1.0), 0xFFFFF, q610(1.25), 0xFFFFF)),
+             (EXC, FWD, {})]
+    for step, (mode, direction, tables) in enumerate(steps):
+        # noise, then full scale in every other cell so that no window is flat
+        i, q = c.scene(length, power=NOISE, targets=[(30, 30), (31, 30)])
+        full_i, full_q = stimulus.full_scale(length)
+        i[60::2] = full_i[60::2]
+        q[60::2] = full_q[60::2]
+        c.step([([(i, q)], 0x1700 + step)], mode=mode, direction=direction, n=24, p=16, g=1,
+               kos=18, m=1, length=length, scalars=scalars, tables=tables)
+    for g in c.model.completed:
+        assert all(thr == 0xFFFF and not hit for hit, _, thr, _ in g.decisions), g.seq
+    return c
+
+
 CASES = {
     "smoke_ca": smoke_ca,
     "ca_family": ca_family,
@@ -1090,4 +1436,11 @@ CASES = {
     "midsweep_reprogram": midsweep_reprogram,
     "quad_instances": quad_instances,
     "full_scenario": full_scenario,
+    "sink_merge": sink_merge,
+    "apb_errors": apb_errors,
+    "enable_midsweep": enable_midsweep,
+    "long_last": long_last,
+    "two_ready": two_ready,
+    "recip_depths": recip_depths,
+    "thr_saturation": thr_saturation,
 }

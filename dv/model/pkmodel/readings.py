@@ -29,3 +29,14 @@ NO_TRIG_ON_OVERRUN = "count"
 #           tag does
 #   "lose"  the flags go with the discarded group
 HELD_FLAGS_ON_DISCARD = "pass"
+
+# -----------------------------------------------------------------------------
+# When a detected group's bank is free again
+# -----------------------------------------------------------------------------
+# The last bank reads of a sweep fall in the slot of cell L-1, whose decision
+# follows them. A group that starts in between needs the bank of the sweep
+# still being decided.
+#   "read"  the bank is free by the end of the last slot
+#   "open"  the bank is free at some time from one slot before the last read
+#           to the last decision, so no case may start a group in between
+BANK_FREE = "read"
