@@ -116,9 +116,12 @@ module pk_cfar #(
     // Ingest outputs
     // -------------------------------------------------------------------------
     wire                  ing_desc_valid;
-    wire                  ing_desc_bank;
     wire [PK_LEN_W-1:0]   ing_desc_len;
+    // bank and M of the ready group, read only by the bound checkers
+    /* verilator lint_off UNUSEDSIGNAL */
+    wire                  ing_desc_bank;
     wire [PK_M_W-1:0]     ing_desc_m;
+    /* verilator lint_on UNUSEDSIGNAL */
     wire [PK_TIME_W-1:0]  ing_desc_time;
     wire [PK_AZ_W-1:0]    ing_desc_azim;
     wire [PK_SEQ_W-1:0]   ing_desc_seq;
@@ -225,7 +228,6 @@ module pk_cfar #(
     wire [PK_LEN_W-1:0]   rpt_sum_dets;
     wire [15:0]           rpt_sum_drops;
     wire [PK_FLAGS_W-1:0] rpt_sum_flags;
-    wire [7:0]            rpt_sum_lost;
     wire                  rpt_held;
 
     // -------------------------------------------------------------------------
@@ -524,7 +526,6 @@ module pk_cfar #(
         .rpt_sum_dets      (rpt_sum_dets),
         .rpt_sum_drops     (rpt_sum_drops),
         .rpt_sum_flags     (rpt_sum_flags),
-        .rpt_sum_lost      (rpt_sum_lost),
         .rpt_held          (rpt_held)
     );
 
@@ -599,7 +600,6 @@ module pk_cfar #(
         .rpt_sum_dets       (rpt_sum_dets),
         .rpt_sum_drops      (rpt_sum_drops),
         .rpt_sum_flags      (rpt_sum_flags),
-        .rpt_sum_lost       (rpt_sum_lost),
         .rpt_held           (rpt_held)
     );
 

@@ -70,7 +70,6 @@ module pk_csr #(
     rpt_sum_dets,
     rpt_sum_drops,
     rpt_sum_flags,
-    rpt_sum_lost,
     rpt_held
 );
 
@@ -216,10 +215,6 @@ module pk_csr #(
   input wire [PK_LEN_W-1:0] rpt_sum_dets;
   input wire [15:0] rpt_sum_drops;
   input wire [PK_FLAGS_W-1:0] rpt_sum_flags;
-  // The readable summary never carries merges, so its lost count is zero.
-  /* verilator lint_off UNUSEDSIGNAL */
-  input wire [7:0] rpt_sum_lost;
-  /* verilator lint_on UNUSEDSIGNAL */
   input wire rpt_held;
 
   // ---------------------------------------------------------------------------

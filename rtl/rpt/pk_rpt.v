@@ -48,7 +48,6 @@ module pk_rpt #(
     rpt_sum_dets,
     rpt_sum_drops,
     rpt_sum_flags,
-    rpt_sum_lost,
     rpt_held
 );
 
@@ -119,7 +118,6 @@ module pk_rpt #(
   output reg [PK_LEN_W-1:0] rpt_sum_dets;
   output reg [DROPS_W-1:0] rpt_sum_drops;
   output reg [PK_FLAGS_W-1:0] rpt_sum_flags;
-  output wire [LOST_W-1:0] rpt_sum_lost;
   output wire rpt_held;
 
   // ---------------------------------------------------------------------------
@@ -356,8 +354,6 @@ module pk_rpt #(
     end
   end
 
-  // The readable copy holds the sweep's own summary, which never has merges.
-  assign rpt_sum_lost   = {LOST_W{1'b0}};
   assign rpt_held       = csr_hold;
   assign rpt_sweep_done = rpt_sweep_end;
   assign rpt_evt_drop   = det_drop;

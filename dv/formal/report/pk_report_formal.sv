@@ -117,7 +117,6 @@ module pk_report_formal #(
       .rpt_sum_dets     (),
       .rpt_sum_drops    (),
       .rpt_sum_flags    (),
-      .rpt_sum_lost     (),
       .rpt_held         ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
