@@ -339,6 +339,8 @@ class Block:
     def _finish_long(self, e):
         if self.long_count == 0:
             return
+        if not self._observe(e, lambda: self.enable.at(e)):
+            return
         g = self.long_group
         if g.seq is None:
             g.flags |= regs.FLAG_LONG

@@ -1296,6 +1296,38 @@ def long_last(seed):
     c.group([c.scene(length, targets=[(5, 20)]), c.scene(length + 5, targets=[(50, 20)])],
             azim=0x1420)
     c.group([c.scene(length, targets=[(9, 20)])] * 2, azim=0x1430)
+
+    # a LONG passed on is lost with a discarded group
+    c.group([c.scene(length, targets=[(11, 20)]), c.scene(length + 3, targets=[(12, 20)])],
+            azim=0x1440)
+    model.stim_wait(len(model.completed) - 2)
+    c.sweep(*c.scene(length, targets=[(13, 20)]), azim=0x1442)
+    c.sync()
+    c.ctrl(enable=0)
+    c.sync()
+    c.sweep(*c.scene(length, targets=[(14, 20)]), azim=0x1443)
+    c.sync()
+    c.ctrl(enable=1)
+    c.sync()
+    c.group([c.scene(length, targets=[(15, 20)])] * 2, azim=0x1450, throttle=False)
+
+    # a run past L that ends with ENABLE clear is not counted
+    i, q = c.scene(length + 4, targets=[(16, 20)])
+    c.model.stim_wait(len(model.completed) - 2)
+    c.sweep(i[:length], q[:length], azim=0x1460, tlast=False)
+    model.gap(2)
+    c.sweep(i, q, azim=0x1461, trig=None, lead_gap=0, tlast=False)
+    for k in range(2):
+        model.sample(int(i[k]), int(q[k]))
+    c.sync()
+    c.ctrl(enable=0)
+    c.sync()
+    for k in range(2):
+        model.sample(int(i[k]), int(q[k]), tlast=(k == 1))
+    c.sync()
+    c.ctrl(enable=1)
+    c.sync()
+    c.group([c.scene(length, targets=[(17, 20)])] * 2, azim=0x1470)
     c.sync()
     model.apb_wait(len(model.completed) - 1)
     model.idle(8)
@@ -1303,7 +1335,8 @@ def long_last(seed):
                  regs.IRQ_STATUS):
         model.read(addr)
     flags = [g.flags & regs.FLAG_LONG for g in model.completed]
-    assert flags == [0, 0, regs.FLAG_LONG, regs.FLAG_LONG, 0, regs.FLAG_LONG], flags
+    assert flags == [0, 0, regs.FLAG_LONG, regs.FLAG_LONG, 0, regs.FLAG_LONG, 0, 0, 0,
+                     0], flags
     return c
 
 

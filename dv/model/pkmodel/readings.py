@@ -1,8 +1,10 @@
 # =============================================================================
-# readings.py : choices where the specification is still open
+# readings.py : choices between readings of the specification
 # =============================================================================
 # Each constant selects one reading of a case that the interface
-# specification does not settle yet. The block model reads them here only.
+# specification once left open. The block model reads them here only, and
+# the tests run both readings. The first three are now settled by the input
+# error table, and the value below is the specification's.
 
 # -----------------------------------------------------------------------------
 # LONG on the final sweep of a group
@@ -28,14 +30,14 @@ NO_TRIG_ON_OVERRUN = "count"
 #   "pass"  the held flags pass to the next group that starts, as the commit
 #           tag does
 #   "lose"  the flags go with the discarded group
-HELD_FLAGS_ON_DISCARD = "pass"
+HELD_FLAGS_ON_DISCARD = "lose"
 
 # -----------------------------------------------------------------------------
 # When a detected group's bank is free again
 # -----------------------------------------------------------------------------
-# The last bank reads of a sweep fall in the slot of cell L-1, whose decision
-# follows them. A group that starts in between needs the bank of the sweep
-# still being decided.
+# Still open. The last bank reads of a sweep fall in the slot of cell L-1,
+# whose decision follows them. A group that starts in between needs the bank
+# of the sweep still being decided.
 #   "read"  the bank is free by the end of the last slot
 #   "open"  the bank is free at some time from one slot before the last read
 #           to the last decision, so no case may start a group in between

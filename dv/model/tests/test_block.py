@@ -3,10 +3,11 @@
 # =============================================================================
 import pytest
 
-from pkmodel import readings, regs
+from pkmodel import cases, readings, regs
 from pkmodel.block import Block
 from pkmodel.case import Case
 from pkmodel.report import ReportQueues
+from pkmodel.timing import Ambiguous
 
 
 def send(block, length, azim=0, trig=None, power=100, tlast=True, count=None):
@@ -258,3 +259,49 @@ def test_discarded_group_with_overrun(monkeypatch, reading):
     flags = summary(b, 2)["flags"]
     assert bool(flags & regs.FLAG_OVERRUN) == (reading == "pass")
     b.verify()
+
+
+@pytest.mark.parametrize("reading", ["read", "open"])
+def test_bank_free_after_last_read(monkeypatch, reading):
+    monkeypatch.setattr(readings, "BANK_FREE", reading)
+    if reading == "read":
+        case = cases.two_ready(1)
+        assert [g.azim & 0xF for g in case.model.completed] == [0, 1, 2, 0, 1, 2]
+    else:
+        # the case cannot place its one-beat group before the last decision
+        with pytest.raises((Ambiguous, AssertionError)):
+            cases.two_ready(1)
+
+
+def test_run_on_ended_while_disabled():
+    b = enabled_block()
+    b.trig_pulse()
+    send(b, 64, tlast=False)         # group 0 complete at the 64th sample
+    b.sample(5, 5)
+    b.barrier("off")
+    b.write(regs.CTRL, 0)
+    b.barrier("tlast")
+    b.sample(5, 5, tlast=True)       # the run ends with ENABLE clear
+    b.barrier("on")
+    b.write(regs.CTRL, 1)
+    b.barrier("next")
+    b.trig_pulse()
+    send(b, 64)
+    assert not summary(b, 1)["flags"] & regs.FLAG_LONG
+    b.barrier("end")
+    b.apb_wait(1)
+    b.read(regs.CNT_LENGTH)
+    assert b.apb_lines[-1].split()[2] == "00000000"
+    b.verify()
+
+
+def expected_read(case, addr):
+    reads = [line.split() for line in case.model.apb_lines if line.startswith("R ")]
+    return [int(f[2], 16) for f in reads if int(f[1], 16) == addr]
+
+
+def test_stalled_sink_merges():
+    case = cases.sink_merge(1)
+    assert expected_read(case, regs.CNT_SUM_LOST) == [cases.MERGE_LAST - cases.MERGE_FIRST - 3]
+    status = expected_read(case, regs.IRQ_STATUS)[0]
+    assert status & regs.IRQ_SUM_LOST and status & regs.IRQ_OVERFLOW
