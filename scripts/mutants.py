@@ -42,23 +42,33 @@ OPERATORS = [
 ]
 
 CONTROL_HINTS = re.compile(
-    r"\b(if|case|state|valid|ready|take|release|first|last|busy|pending|"
-    r"full|empty|enable|phase|start|done|use|tag|hold|cnt|count|_en)\b|"
-    r"_q\b|_s\d\b.*\?")
-SKIP = re.compile(r"^\s*(//|module|endmodule|input|output|wire|reg|"
-                  r"localparam|parameter|`|\)|\(|end|begin|else\s*$)")
+    r"\bif\b|\bcase\b|state|valid|ready|take|release|first|last|busy|"
+    r"pending|full|empty|enable|phase|start|done|_use|tag|hold|kill|own|"
+    r"discard|short|long|trig|hdr|smp|_rd\b|_rd\[|_wr\b|ptr|copy|keep|pick|"
+    r"empty|found|open|idle|unmapped|commit")
 
-UNIT_TESTS = {
-    "win": "test-log2 test-top",
-    "rank": "test-rank",
-    "cen": "test-cen",
-    "thr": "test-top",
-    "exc": "test-top",
-    "ing": "test-top",
-    "rpt": "test-top",
-    "csr": "test-top",
-    "common": "test-top",
+# declarations, structure, reset branches and constant (reset) loads
+SKIP = re.compile(r"^\s*(//|module|endmodule|input|output|wire|reg|"
+                  r"localparam|parameter|`|\)|\(|end|begin|else\s*$|for\s*\(|\.)"
+                  r"|if\s*\(!?rst_n\)"
+                  r"|<=\s*(\{[^;]*\{1'b[01]\}\}|\d*'[bdh][0-9a-fA-F_]+|'0)\s*;")
+
+# macro glue and the simulation model of the RAM are not taped-out logic
+SKIP_FILES = ("rtl/common/pk_ram_sp.v", "rtl/common/pk_ram_sp_model.v")
+
+TOP_TEST = "test-top TB_SIMS=sim"
+FILE_TESTS = {
+    "rtl/win/pk_log2.v": "test-log2",
+    "rtl/rank/": "test-rank",
+    "rtl/cen/": "test-cen",
 }
+
+
+def test_for(path):
+    for prefix, test in FILE_TESTS.items():
+        if path.startswith(prefix):
+            return test
+    return TOP_TEST
 
 
 def rtl_files():
@@ -68,9 +78,10 @@ def rtl_files():
         if not os.path.isdir(path) or unit == "include":
             continue
         for name in sorted(os.listdir(path)):
-            if name.endswith(".v") and "generated" not in open(
-                    os.path.join(path, name)).read(400):
-                files.append((unit, os.path.join(path, name)))
+            full = os.path.join(path, name)
+            if (name.endswith(".v") and full not in SKIP_FILES
+                    and "generated" not in open(full).read(400)):
+                files.append((unit, full))
     return files
 
 
@@ -89,7 +100,7 @@ def candidates():
     for unit, path in rtl_files():
         for number, text in enumerate(open(path), start=1):
             body = text.split("//")[0].rstrip()
-            if not body.strip() or SKIP.match(body):
+            if not body.strip() or SKIP.search(body):
                 continue
             name, _ = operator_for(body, 0)
             if name is None:
@@ -134,7 +145,7 @@ def draw(args):
             new_rows.append({
                 "id": f"M{index + 1:02d}", "unit": unit, "file": path,
                 "line": number, "class": kind, "old": old.strip(),
-                "new": new.strip(), "test": UNIT_TESTS[unit], "waiver": "-"})
+                "new": new.strip(), "test": test_for(path), "waiver": "-"})
     os.makedirs(os.path.dirname(TABLE), exist_ok=True)
     exists = os.path.exists(TABLE)
     with open(TABLE, "a") as handle:
@@ -147,55 +158,59 @@ def draw(args):
     print(f"drew {len(new_rows)} rows into {TABLE}")
 
 
+def run_one(row, root, build):
+    work = os.path.abspath(os.path.join(build, row["id"]))
+    shutil.rmtree(work, ignore_errors=True)
+    os.makedirs(work)
+    shutil.copytree("rtl", os.path.join(work, "rtl"))
+    for name in os.listdir(root):
+        if name not in ("rtl", "build", ".git"):
+            os.symlink(os.path.join(root, name), os.path.join(work, name))
+    target = os.path.join(work, row["file"])
+    lines = open(target).read().split("\n")
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return "line gone"
+    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"]
+    open(target, "w").write("\n".join(lines))
+    log = os.path.join(work, "run.log")
+    make = ["make", "-C", work, f"BUILD_DIR={work}/build"]
+    with open(log, "w") as out:
+        if subprocess.run(make + ["lint-verilator"], stdout=out,
+                          stderr=subprocess.STDOUT).returncode != 0:
+            return "does not build"
+        test = subprocess.run(make + row["test"].split(), stdout=out,
+                              stderr=subprocess.STDOUT)
+    if test.returncode != 0:
+        return "killed"
+    return "waived" if row["waiver"] != "-" else "survived"
+
+
 def run(args):
+    from concurrent.futures import ThreadPoolExecutor
     rows = read_table()
     if args.ids:
         rows = [row for row in rows if row["id"] in args.ids.split(",")]
     if args.units:
         rows = [row for row in rows if row["unit"] in args.units.split(",")]
     root = os.getcwd()
-    results = []
-    for row in rows:
-        work = os.path.abspath(os.path.join(args.build, row["id"]))
-        shutil.rmtree(work, ignore_errors=True)
-        os.makedirs(work)
-        shutil.copytree("rtl", os.path.join(work, "rtl"))
-        for name in os.listdir(root):
-            if name not in ("rtl", "build", ".git"):
-                os.symlink(os.path.join(root, name), os.path.join(work, name))
-        target = os.path.join(work, row["file"])
-        lines = open(target).read().split("\n")
-        index = int(row["line"]) - 1
-        if index >= len(lines) or lines[index].strip() != row["old"]:
-            results.append((row, "line gone"))
-            continue
-        indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
-        lines[index] = indent + row["new"]
-        open(target, "w").write("\n".join(lines))
-        log = os.path.join(work, "run.log")
-        build = subprocess.run(
-            ["make", "-C", work, "lint-verilator", f"BUILD_DIR={work}/build"],
-            stdout=open(log, "w"), stderr=subprocess.STDOUT)
-        if build.returncode != 0:
-            results.append((row, "does not build"))
-            continue
-        test = subprocess.run(
-            ["make", "-C", work] + row["test"].split() + [f"BUILD_DIR={work}/build"],
-            stdout=open(log, "a"), stderr=subprocess.STDOUT)
-        status = "killed" if test.returncode != 0 else "survived"
-        if status == "survived" and row["waiver"] != "-":
-            status = "waived"
-        results.append((row, status))
-        print(f"{row['id']} {row['unit']:6s} {status}", flush=True)
-    survivors = [r for r, s in results if s == "survived"]
-    waived = [r for r, s in results if s == "waived"]
+    os.makedirs(args.build, exist_ok=True)
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        statuses = list(pool.map(lambda row: run_one(row, root, args.build), rows))
+    results = list(zip(rows, statuses))
+    for row, status in results:
+        print(f"{row['id']} {row['unit']:6s} {status:15s} {row['test']}")
     with open(os.path.join(args.build, "report.txt"), "w") as handle:
         for row, status in results:
             handle.write(f"{row['id']}\t{row['unit']}\t{status}\t{row['test']}\n")
     killed = sum(1 for _, s in results if s == "killed")
-    print(f"mutants: {killed} killed, {len(survivors)} survived, "
-          f"{len(waived)} waived, {len(results)} run")
-    if survivors or len(waived) > 2 or not results:
+    survivors = sum(1 for _, s in results if s == "survived")
+    waived = sum(1 for _, s in results if s == "waived")
+    print(f"mutants: {killed} killed, {survivors} survived, {waived} waived, "
+          f"{len(results) - killed - survivors - waived} left the table, "
+          f"{len(results)} rows")
+    if survivors or waived > 2 or not results:
         sys.exit(1)
 
 
@@ -207,6 +222,7 @@ def main():
     parser.add_argument("--build", default="build/mutants")
     parser.add_argument("--ids", default="")
     parser.add_argument("--units", default="")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     args = parser.parse_args()
     {"draw": draw, "run": run}[args.action](args)
 
