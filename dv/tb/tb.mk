@@ -27,14 +27,17 @@ TB_SIMS          ?= verilator sim
 TB_CASES         ?= $(shell $(PYTHON) dv/model/gen_case.py list)
 TB_RESET_TESTS   := reset_input reset_detect reset_sink
 TB_RESET_CASE    ?= reset_defaults
+# The same-cycle rows drive their own traffic and only load this case.
+TB_SAME_TESTS    := same_cycle
+TB_SAME_CASE     ?= reset_defaults
 TB_RANDOM_CASES  ?= smoke_ca reset_defaults
 TB_TIMING_CASES  ?= timing_4096 smoke_ca ca_family acosd_accad excision review_edges
 TB_TIMING_SIM    ?= sim
 TB_SWEEP_BUDGET  := 33000
 TEST             ?= case
 
-TB_SOURCES := $(wildcard $(TB_DIR)/*.sv dv/checkers/pk_cfar_port_chk.sv) $(TB_DIR)/tb.f \
-              $(wildcard rtl/*.v rtl/*/*.v rtl/include/*.vh) $(RTL_F)
+TB_SOURCES := $(wildcard $(TB_DIR)/*.sv $(TB_DIR)/*.svh dv/checkers/*.sv) $(TB_DIR)/tb.f \
+              $(wildcard dv/checkers/*.f rtl/*.v rtl/*/*.v rtl/include/*.vh) $(RTL_F)
 TB_MODEL   := $(wildcard dv/model/*.py dv/model/pkmodel/*.py)
 
 .PHONY: test-top test-case timing tb-cases tb-build
@@ -88,6 +91,9 @@ test-top: tb-cases $(if $(filter verilator,$(TB_SIMS)),tb-build)
 	done; done; \
 	for t in $(TB_RESET_TESTS); do for s in $(TB_SIMS); do \
 	    runs=$$((runs + 1)); { $(call tb_one,$${s},$${t},$(TB_RESET_CASE),,); } || failed=$$((failed + 1)); \
+	done; done; \
+	for t in $(TB_SAME_TESTS); do for s in $(TB_SIMS); do \
+	    runs=$$((runs + 1)); { $(call tb_one,$${s},$${t},$(TB_SAME_CASE),,); } || failed=$$((failed + 1)); \
 	done; done; \
 	for c in $(TB_RANDOM_CASES); do for s in $(TB_SIMS); do \
 	    runs=$$((runs + 1)); { $(call tb_one,$${s},case,$${c},_random,); } || failed=$$((failed + 1)); \

@@ -180,6 +180,12 @@ module tb;
         reset_mid_traffic();
         run_all(CMD_RUN);
       end
+      "same_cycle", "same_shadow_copy", "same_commit_take", "same_commit_start", "same_count_read",
+      "same_copy_read", "same_hold_end", "same_irq_clear", "same_enable_hdr", "same_trig_hdr",
+      "same_sum_first": begin
+        if (INSTANCES != 1) $fatal(1, "%s runs on one instance", test_name);
+        run_all(CMD_SAME);
+      end
       default: $fatal(1, "unknown +test=%s", test_name);
     endcase
 

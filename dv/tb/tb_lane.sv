@@ -66,10 +66,15 @@ module tb_lane #(
   logic        m_axis_tlast;
   logic        irq;
 
+  // A netlist has no parameters, so the gate-level build takes the defaults.
+`ifdef PK_GATE
+  pk_cfar dut (
+`else
   pk_cfar #(
       .WIN_MAX  (WIN_MAX),
       .BUF_DEPTH(BUF_DEPTH)
   ) dut (
+`endif
       .clk          (clk),
       .rst_n        (rst_n),
       .s_axis_tvalid(s_axis_tvalid),
@@ -130,6 +135,8 @@ module tb_lane #(
   // Run state
   // ===========================================================================
   logic       active;
+  logic       directed;
+  logic       dir_stall;
   logic       beat_trig;
   logic       trig_pulse;
   logic       drops_allowed;
@@ -413,6 +420,8 @@ module tb_lane #(
     first_error    = "";
     lane_done      = 1'b0;
     active         = 1'b0;
+    directed       = 1'b0;
+    dir_stall      = 1'b0;
     stalling       = 1'b0;
     hung           = 1'b0;
     pready_lag     = 1 << 30;
@@ -467,6 +476,15 @@ module tb_lane #(
           idle_ports();
         end
         CMD_PROBE: post_reset_probe();
+        CMD_SAME: begin
+          fork
+            same_cycle_run();
+            @(negedge rst_n);
+          join_any
+          disable fork;
+          directed = 1'b0;
+          idle_ports();
+        end
         default: ;
       endcase
       lane_done = 1'b1;
@@ -772,7 +790,7 @@ module tb_lane #(
   // Report sink
   // ===========================================================================
   always @(posedge clk) begin
-    if (!rst_n || !active) begin
+    if (!rst_n || !(active || directed)) begin
       m_axis_tready <= 1'b0;
       stalling      <= 1'b0;
     end else begin
@@ -782,7 +800,7 @@ module tb_lane #(
       if (stall_until >= 0 && last_seen.exists(stall_until & 32'hFFFF)) stall_now = 1'b0;
       stalling  <= stall_now;
       rng_state  = next_random(rng_state);
-      m_axis_tready <= !stall_now && !sink_hold && (rng_state % 100) < 64'(ready_pct);
+      m_axis_tready <= !stall_now && !sink_hold && !dir_stall && (rng_state % 100) < 64'(ready_pct);
     end
   end
 
@@ -834,7 +852,9 @@ module tb_lane #(
       seen = '{seq: int'(dec_seq), range: int'(dec_range), hit: int'(dec_hit), level: dec_level,
                threshold: dec_threshold, depth: int'(dec_depth), first: int'(dec_first),
                last: int'(dec_last), line: 0};
-      if (!active) begin
+      if (directed) begin
+        same_decision(seen);
+      end else if (!active) begin
         fail($sformatf("decision outside a test: %s", dec_text(seen)));
       end else if (dec_pos >= dec_q.size()) begin
         fail($sformatf("unexpected decision after the last expected one: %s %s", dec_text(seen),
@@ -857,8 +877,8 @@ module tb_lane #(
         if (int'(longint'(cycle) - prev_dec_cycle) > spacing_max) spacing_max = int'(longint'(cycle) - prev_dec_cycle);
       end
       prev_dec_cycle = longint'(cycle);
-      if (dec_first) note_first(int'(dec_seq));
-      if (dec_last) begin
+      if (dec_first && !directed) note_first(int'(dec_seq));
+      if (dec_last && !directed) begin
         last_seen[int'(dec_seq)] = 1;
         check_duration(int'(dec_seq), int'(dec_range) + 1);
         last_dec_cycle = longint'(cycle);
@@ -920,7 +940,8 @@ module tb_lane #(
       out_count = out_count + 1;
       if (out_count == 3) begin
         out_count = 0;
-        if (!active) fail("record outside a test");
+        if (directed) same_record(out_beats[0], out_beats[1], out_beats[2]);
+        else if (!active) fail("record outside a test");
         else check_record(out_beats[0], out_beats[1], out_beats[2]);
         rec_seen = rec_seen + 1;
       end
@@ -1074,5 +1095,10 @@ module tb_lane #(
       fail($sformatf("summary seq %0d (rpt_exp line %0d): OVERFLOW %0d but %0s record of its sweeps dropped",
                      m.seq, m.line, m.seen_flags[0], dropped ? "a" : "no"));
   endfunction
+
+  // ===========================================================================
+  // Same-cycle tests
+  // ===========================================================================
+`include "tb_same.svh"
 
 endmodule

@@ -10,6 +10,7 @@ package tb_pkg;
   localparam int CMD_IDLE  = 0;
   localparam int CMD_RUN   = 1;
   localparam int CMD_PROBE = 2;
+  localparam int CMD_SAME  = 3;
 
   // ---------------------------------------------------------------------------
   // Case file records
@@ -74,5 +75,31 @@ package tb_pkg;
     int          first;
     int          last;
   } merge_chk_t;
+
+  // ---------------------------------------------------------------------------
+  // Same-cycle tests
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    int           seq;
+    int           len;
+    int           n;
+    int           g;
+    logic [127:0] hits;
+    logic [15:0]  flags;
+    logic [63:0]  time_of;
+    logic [15:0]  azim;
+  } same_sweep_t;
+
+  typedef struct {
+    bit          summary;
+    int          seq;
+    int          range;
+    int          depth;
+    logic [15:0] flags;
+    int          dets;
+    int          cells;
+    logic [63:0] time_of;
+    logic [15:0] azim;
+  } same_rec_t;
 
 endpackage
