@@ -256,10 +256,15 @@ module pk_cfar_port_chk #(
 
 endmodule
 
+// A netlist has no parameters, so the gate-level build binds the defaults.
+`ifdef PK_GATE
+bind pk_cfar pk_cfar_port_chk u_port_chk (
+`else
 bind pk_cfar pk_cfar_port_chk #(
     .WIN_MAX  (WIN_MAX),
     .BUF_DEPTH(BUF_DEPTH)
 ) u_port_chk (
+`endif
     .clk          (clk),
     .rst_n        (rst_n),
     .s_axis_tvalid(s_axis_tvalid),
