@@ -428,6 +428,16 @@ module pk_detector_pipe_formal #(
   // ---------------------------------------------------------------------------
   // Properties
   // ---------------------------------------------------------------------------
+  logic last_dec_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_dec_q <= 1'b0;
+    end else begin
+      last_dec_q <= dec_valid && dec_last;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (rst_n) begin
       // one decision per slot beat, a fixed time later, carrying its cell
@@ -435,6 +445,10 @@ module pk_detector_pipe_formal #(
       if (dec_valid) begin
         a_dec_cell : assert ({dec_first, dec_last, dec_range, dec_level} == cell_out);
       end
+
+      // the report side hands the detector back the cycle after the last
+      // decision, as the schedule proof assumes
+      if (last_dec_q) a_busy_clear : assert (!rpt_busy);
     end
   end
 
