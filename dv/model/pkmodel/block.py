@@ -8,6 +8,11 @@ from .report import ReportQueues
 from .timing import P, SLOT, Ambiguous, Thread, barrier, before, order
 
 
+# records that an output stage may hold beyond the FIFO when the reading
+# leaves it open
+STAGE_RECORDS = 2
+
+
 class History:
     """Values written by one thread and sampled by another."""
 
@@ -36,6 +41,7 @@ class Group:
     def __init__(self, **fields):
         self.seq = None
         self.flags = 0
+        self.drops = 0
         self.sweeps = 0
         self.discarded = False
         self.free_event = None
@@ -428,13 +434,8 @@ class Block:
     # after it. Every summary of the run is queued at its sweep end. The
     # first summary cannot leave until the detection records of its sweep
     # ahead of it have been sent, which takes three beats each, so a run
-    # whose first group has a full FIFO of detections also queues the last
-    # summary before any summary leaves. Which detection record is the first
-    # dropped depends on the output stage, so only the certain outcomes are
-    # modelled: the merges, and an overflow once more records were made
-    # than the FIFO and the output stage can hold.
-    STAGE_RECORDS = 2
-
+    # whose first group fills the FIFO also queues the last summary before
+    # any summary leaves. Drops are known once the stall is over.
     def _stalled_sink(self, g, hits):
         first, last = self.stall
         if not first <= g.seq <= last:
@@ -445,23 +446,38 @@ class Block:
                 raise Ambiguous("stalled run starts with %d detections, fewer than the FIFO" % hits)
         queues = self.stall_queues
         self.stall_records += hits
+        for _ in range(hits):
+            queues.push_detection({"seq": g.seq})
+        g.drops = queues.dropped.get(g.seq, 0)
         if not queues.push_summary({"seq": g.seq, "flags": g.flags}):
             self._count(regs.CNT_SUM_LOST, g.end)
             self._irq(regs.IRQ_SUM_LOST, g.end)
         if g.seq == last:
             self.stall_release = g.end
-            if self.stall_records > queues.fifo_depth + self.STAGE_RECORDS:
+            if self.stall_records > queues.fifo_depth + self._stage_records():
                 self._irq(regs.IRQ_OVERFLOW, g.end)
+
+    def _stage_records(self):
+        return 0 if readings.RECORD_FIFO == "whole" else STAGE_RECORDS
+
+    def _after_stall(self, e):
+        return self.stall_release is not None and order(self.stall_release, e) < 0
 
     def _sink_known(self, e):
         """Bits of IRQ_STATUS that do not depend on when records were dropped."""
         if self.backpressure:
             return ~(regs.IRQ_OVERFLOW | regs.IRQ_SUM_LOST)
-        if self.stall is None:
-            return ~0
-        if self.stall_release is not None and order(self.stall_release, e) < 0:
+        if self.stall is None or self._after_stall(e):
             return ~0
         return ~regs.IRQ_OVERFLOW
+
+    def _drops_known(self, e):
+        """Whether drop counts and OVERFLOW flags are known at a read."""
+        if self.backpressure:
+            return False
+        if self.stall is None:
+            return True
+        return readings.RECORD_FIFO == "whole" and self._after_stall(e)
 
     def _det_event(self, what, t=None):
         e = self.det.event(what, t)
@@ -713,7 +729,9 @@ class Block:
             if self.backpressure and addr in (regs.CNT_RPT_DROP, regs.CNT_SUM_LOST):
                 return 0, 0
             if self.stall is not None and addr == regs.CNT_RPT_DROP:
-                return 0, 0
+                if not self._drops_known(e):
+                    return 0, 0
+                return sum(g.drops for g in self.completed if order(g.end, e) < 0), full
             return self._count_at(addr, e) & full, full
         copy = self._readable_copy(e)
         if addr in regs.HISTS:
@@ -732,12 +750,13 @@ class Block:
                 return copy.length, full
             if addr == regs.SUM_DETS:
                 return copy.hits, full
-            sink = self.backpressure or self.stall is not None
+            known = self._drops_known(e)
+            drops = copy.drops if self.stall is not None else 0
             if addr == regs.SUM_DROPS:
-                return 0, (0 if sink else full)
+                return drops, (full if known else 0)
             if addr == regs.SUM_FLAGS:
-                known = full & ~regs.FLAG_OVERFLOW if sink else full
-                return copy.flags, known
+                flags = copy.flags | (regs.FLAG_OVERFLOW if drops else 0)
+                return flags, (full if known else full & ~regs.FLAG_OVERFLOW)
         raise KeyError(addr)
 
     def _status(self, e):

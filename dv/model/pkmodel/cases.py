@@ -1108,8 +1108,9 @@ def sink_merge(seed):
     c.sync()
     model.apb_wait(MERGE_LAST + 1)
     model.idle(8)
-    for addr in (regs.IRQ_STATUS, regs.CNT_SUM_LOST, regs.CNT_GROUPS, regs.CNT_SWEEPS,
-                 regs.CNT_PROTO, regs.CNT_LENGTH, regs.SUM_SEQ, regs.SUM_FLAGS):
+    for addr in (regs.IRQ_STATUS, regs.CNT_SUM_LOST, regs.CNT_RPT_DROP, regs.CNT_GROUPS,
+                 regs.CNT_SWEEPS, regs.CNT_PROTO, regs.CNT_LENGTH, regs.SUM_SEQ, regs.SUM_DROPS,
+                 regs.SUM_FLAGS):
         model.read(addr)
     model.write(regs.IRQ_STATUS, regs.IRQ_MASK)
     model.read(regs.IRQ_STATUS)

@@ -42,3 +42,12 @@ HELD_FLAGS_ON_DISCARD = "lose"
 #   "open"  the bank is free at some time from one slot before the last read
 #           to the last decision, so no case may start a group in between
 BANK_FREE = "read"
+
+# -----------------------------------------------------------------------------
+# What the 16 records of the detection FIFO include
+# -----------------------------------------------------------------------------
+# Still open. It decides how many detection records a stalled sink drops.
+#   "whole"  16 records in all, the one offered on the port included
+#   "open"   an output stage may hold up to two more, so drop counts under a
+#            stall are not predicted
+RECORD_FIFO = "whole"

@@ -300,8 +300,22 @@ def expected_read(case, addr):
     return [int(f[2], 16) for f in reads if int(f[1], 16) == addr]
 
 
-def test_stalled_sink_merges():
+def read_mask(case, addr):
+    reads = [line.split() for line in case.model.apb_lines if line.startswith("R ")]
+    return [int(f[3], 16) for f in reads if int(f[1], 16) == addr]
+
+
+@pytest.mark.parametrize("reading", ["whole", "open"])
+def test_stalled_sink_merges(monkeypatch, reading):
+    monkeypatch.setattr(readings, "RECORD_FIFO", reading)
     case = cases.sink_merge(1)
     assert expected_read(case, regs.CNT_SUM_LOST) == [cases.MERGE_LAST - cases.MERGE_FIRST - 3]
     status = expected_read(case, regs.IRQ_STATUS)[0]
     assert status & regs.IRQ_SUM_LOST and status & regs.IRQ_OVERFLOW
+    stalled = case.model.completed[cases.MERGE_FIRST:cases.MERGE_LAST + 1]
+    kept = sum(g.hits for g in stalled) - sum(g.drops for g in stalled)
+    assert kept == 16
+    if reading == "whole":
+        assert expected_read(case, regs.CNT_RPT_DROP) == [sum(g.drops for g in stalled)]
+    else:
+        assert read_mask(case, regs.CNT_RPT_DROP) == [0]
