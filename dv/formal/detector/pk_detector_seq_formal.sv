@@ -312,6 +312,26 @@ module pk_detector_seq_formal #(
             a_beat_use : assert (win_lead_use || win_lag_use);
           end
 
+          // beat protocol that the pipeline proof assumes
+          if (win_upd_clear) begin
+            a_clear_bare :
+            assert (win_upd_valid && !win_upd_slot && !win_lead_ins && !win_lag_ins &&
+                                   !win_lead_rem && !win_lag_rem);
+          end
+          if (win_upd_slot) a_slot_valid : assert (win_upd_valid && win_lag_use == win_lag_ins);
+          if (win_upd_valid && !win_upd_clear && !win_upd_slot) begin
+            a_load_lag : assert (win_lag_ins && !win_lead_ins && !win_lead_rem && !win_lag_rem);
+          end
+          if (!win_upd_slot) begin
+            a_slot_fields :
+            assert (!win_lead_use && !win_lag_use && !win_cut_first && !win_cut_last);
+          end
+          if (win_lead_rem) a_lead_rem : assert (win_lead_use && win_lead_ins);
+          if (win_lag_rem) a_lag_rem : assert (win_upd_slot && !win_cut_first);
+          if (!win_upd_valid) begin
+            a_idle_beat : assert (!win_lead_ins && !win_lag_ins && !win_lead_rem && !win_lag_rem);
+          end
+
           // bank reads stay inside the sweep and its own bank hold
           if (win_rd_en) a_read_len : assert (reading_q && 13'(win_rd_addr) < len_q);
           if (win_release) a_release : assert (reading_q);
