@@ -2,9 +2,10 @@
 # readings.py : choices between readings of the specification
 # =============================================================================
 # Each constant selects one reading of a case that the interface
-# specification once left open. The block model reads them here only, and
-# the tests run both readings. The first three are now settled by the input
-# error table, and the value below is the specification's.
+# specification leaves or once left open. The block model reads them here
+# only, and the tests run both readings. The first three are now settled by
+# the input error table, and their values are the specification's. The last
+# two are still open.
 
 # -----------------------------------------------------------------------------
 # LONG on the final sweep of a group
