@@ -165,7 +165,9 @@ first header is accepted.
 ------------------
 
 The detector starts a sweep when a group is ready and the last decision of
-the previous sweep has appeared. It then gives the decisions of cells 0 to
+the previous sweep has appeared. It frees the group's bank after its last
+read of the sweep buffer, in the slot of cell L-1, so a new group can claim
+the bank before the last decision appears. It then gives the decisions of cells 0 to
 L-1 of the group in range order, exactly 8 cycles apart. Completed groups
 are detected in order. The sweep length may differ from group to group.
 
@@ -250,7 +252,9 @@ Beat   Bits     Field
 -----------------------
 
 Detection records pass through a FIFO of 16 records, and summaries through a
-queue of 4 summaries of their own. ``m_axis_tready`` never reaches the
+queue of 4 summaries of their own. A record leaves its FIFO or queue when its
+third beat is loaded for output. A sweep's summary is queued in the cycle of
+its last decision. ``m_axis_tready`` never reaches the
 detector. The output sends records in sweep order, and within a sweep the
 detection records in range order before the summary. A summary is sent as
 soon as every accepted detection record of its sweep has been sent, so when
@@ -324,7 +328,7 @@ at the start of its access cycle.
 -------
 
 The registers are listed in the table below. Unlisted addresses are
-unmapped. Types are RW (read-write), RO (read-only), SH (shadow, read-write,
+unmapped, and so is every address with ``paddr[1:0]`` other than 0. Types are RW (read-write), RO (read-only), SH (shadow, read-write,
 takes effect by COMMIT), W1C (write 1 to clear) and LIVE (read-write, used
 at the next group start).
 

@@ -168,7 +168,7 @@ Cover point            Case                Feature
 =====================  ==================  ===================================
 c_fifo_drop            sink_stall          Detection record finds the FIFO
                                            full
-c_sum_merge            sink_stall          Summary finds its queue full and
+c_sum_merge            sink_merge          Summary finds its queue full and
                                            is merged
 c_hold_sweep           registers           Sweep ends while HOLD is set
 =====================  ==================  ===================================
@@ -226,7 +226,7 @@ c_irq_overflow         sink_stall          OVERFLOW
 c_irq_overrun          overrun             OVERRUN
 c_irq_proto            input_errors        PROTO
 c_irq_length           input_errors        LENGTH
-c_irq_sum_lost         sink_stall          SUM_LOST
+c_irq_sum_lost         sink_merge          SUM_LOST
 c_irq_commit_done      smoke_ca            COMMIT_DONE
 c_irq_line             registers           ``irq`` asserted
 =====================  ==================  ===================================
