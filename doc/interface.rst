@@ -439,6 +439,10 @@ is detected with the constants that belong to its own M.
   detector starts that group's sweep, the rest of the shadow set is copied
   into the active set in the cycle of the start, before any cell of the
   sweep is detected.
+* A pending commit whose tag no group has taken is copied at once, as in
+  the first case, in the first cycle in which the detector is idle, both
+  banks are free and no group starts. A commit made while input is stopped
+  therefore completes when the detector drains.
 * If the tagged group is discarded by clearing ENABLE, the tag passes to the
   next group that starts.
 

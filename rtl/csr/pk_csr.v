@@ -361,6 +361,11 @@ module pk_csr #(
       COMMIT_PENDING: begin
         if (ing_group_start) begin
           commit_state_nx = COMMIT_TAGGED;
+        end else if (win_idle && ing_banks_free) begin
+          // Input stopped with the commit waiting, so no group can take the
+          // tag. Copy now rather than hold the shadow set locked.
+          commit_copy_all = 1'b1;
+          commit_state_nx = COMMIT_IDLE;
         end
       end
       COMMIT_TAGGED: begin
