@@ -157,12 +157,14 @@ module pk_ing_chk #(
   assert property (@(posedge clk) !rst_n |-> !s_axis_tready)
   else $error("s_axis_tready high in reset");
 
+  // The sampled rst_n in the antecedent keeps the edge that releases reset
+  // out, because disable iff sees the new value in that time step.
   a_ready_phase_high :
-  assert property (@(posedge clk) disable iff (!rst_n) s_axis_tready |=> !s_axis_tready)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && s_axis_tready |=> !s_axis_tready)
   else $error("s_axis_tready high in two cycles in a row");
 
   a_ready_phase_low :
-  assert property (@(posedge clk) disable iff (!rst_n) !s_axis_tready |=> s_axis_tready)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && !s_axis_tready |=> s_axis_tready)
   else $error("s_axis_tready low in two cycles in a row");
 
   a_valid_known :
