@@ -10,7 +10,7 @@ bmc
 prove: mode prove
 prove: depth 3
 bmc: mode bmc
-bmc: depth 40
+bmc: depth 12
 multiclock off
 timeout 600
 

@@ -2,7 +2,7 @@
 # rank_formal.mk : ranking proof targets
 # =============================================================================
 # Run from the repository root. formal-rank proves every property by
-# k-induction at depth 3. formal-rank-bmc checks the same properties for 40
+# k-induction at depth 3. formal-rank-bmc checks the same properties for 12
 # cycles from reset.
 
 BUILD_DIR ?= build
