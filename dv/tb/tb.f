@@ -3,4 +3,4 @@
 dv/tb/tb_pkg.sv
 dv/tb/tb_lane.sv
 dv/tb/tb.sv
-dv/checkers/pk_cfar_port_chk.sv
+-f dv/checkers/checkers.f
