@@ -8,10 +8,6 @@ from .report import ReportQueues
 from .timing import P, SLOT, Ambiguous, Thread, barrier, before, order
 
 
-# records that an output stage may hold beyond the FIFO when the reading
-# leaves it open
-STAGE_RECORDS = 2
-
 
 class History:
     """Values written by one thread and sampled by another."""
@@ -386,10 +382,7 @@ class Block:
         g.start_det = self._det_event("start %d" % g.seq)
         last_slot = det.t + P["prologue"] + SLOT * (g.length - 1)
         end = last_slot + P["decision"]
-        if readings.BANK_FREE == "read":
-            release = last_slot + 1 + (SLOT - 1) * P["release"]
-        else:
-            release = last_slot - SLOT + P["release"] * (end - last_slot + SLOT)
+        release = last_slot + 1 + (SLOT - 1) * P["release"]
         g.release = self._det_event("release %d" % g.seq, release)
         det.t = end
         g.end = self._det_event("end %d" % g.seq)
@@ -431,7 +424,9 @@ class Block:
     # The sink holds tready low from the first decision of group `first`
     # until the last decision of group `last` and is always ready otherwise,
     # so nothing is sent during the stall and the queues drain before and
-    # after it. Every summary of the run is queued at its sweep end. The
+    # after it. A record stays in its FIFO until its third beat is loaded, so
+    # the record stuck on the port counts among the 16. Every summary of the
+    # run is queued in the cycle of its last decision. The
     # first summary cannot leave until the detection records of its sweep
     # ahead of it have been sent, which takes three beats each, so a run
     # whose first group fills the FIFO also queues the last summary before
@@ -454,11 +449,8 @@ class Block:
             self._irq(regs.IRQ_SUM_LOST, g.end)
         if g.seq == last:
             self.stall_release = g.end
-            if self.stall_records > queues.fifo_depth + self._stage_records():
+            if self.stall_records > queues.fifo_depth:
                 self._irq(regs.IRQ_OVERFLOW, g.end)
-
-    def _stage_records(self):
-        return 0 if readings.RECORD_FIFO == "whole" else STAGE_RECORDS
 
     def _after_stall(self, e):
         return self.stall_release is not None and order(self.stall_release, e) < 0
@@ -477,7 +469,7 @@ class Block:
             return False
         if self.stall is None:
             return True
-        return readings.RECORD_FIFO == "whole" and self._after_stall(e)
+        return self._after_stall(e)
 
     def _det_event(self, what, t=None):
         e = self.det.event(what, t)

@@ -2,10 +2,10 @@
 # readings.py : choices between readings of the specification
 # =============================================================================
 # Each constant selects one reading of a case that the interface
-# specification leaves or once left open. The block model reads them here
-# only, and the tests run both readings. The first three are now settled by
-# the input error table, and their values are the specification's. The last
-# two are still open.
+# specification once left open. The input error table now settles all three,
+# and every value here is the specification's. The block model reads them
+# here only, and the tests still run the other reading to show that the case
+# files depend on it.
 
 # -----------------------------------------------------------------------------
 # LONG on the final sweep of a group
@@ -32,23 +32,3 @@ NO_TRIG_ON_OVERRUN = "count"
 #           tag does
 #   "lose"  the flags go with the discarded group
 HELD_FLAGS_ON_DISCARD = "lose"
-
-# -----------------------------------------------------------------------------
-# When a detected group's bank is free again
-# -----------------------------------------------------------------------------
-# Still open. The last bank reads of a sweep fall in the slot of cell L-1,
-# whose decision follows them. A group that starts in between needs the bank
-# of the sweep still being decided.
-#   "read"  the bank is free by the end of the last slot
-#   "open"  the bank is free at some time from one slot before the last read
-#           to the last decision, so no case may start a group in between
-BANK_FREE = "read"
-
-# -----------------------------------------------------------------------------
-# What the 16 records of the detection FIFO include
-# -----------------------------------------------------------------------------
-# Still open. It decides how many detection records a stalled sink drops.
-#   "whole"  16 records in all, the one offered on the port included
-#   "open"   an output stage may hold up to two more, so drop counts under a
-#            stall are not predicted
-RECORD_FIFO = "whole"

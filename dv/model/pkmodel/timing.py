@@ -3,8 +3,8 @@
 # =============================================================================
 # Two testbench threads (input driver and APB host) and the detector run
 # concurrently. Cycle counts that the specification leaves open (decision
-# latency, hand-over delays, the input phase, APB access length) are fixed
-# but unknown, so every event carries its time at each corner of those
+# latency, sweep start, the input phase, APB access length) are fixed but
+# unknown, so every event carries its time at each corner of those
 # unknowns. Two events are ordered when one causally precedes the other
 # (barriers, decision waits) or when one is earlier by a margin at every
 # corner. An outcome that would depend on an unordered pair raises
@@ -18,13 +18,17 @@ THREADS = ("stim", "apb", "det", "queue")
 MARGIN = 16
 SLOT = 8
 
-# unknown constants, each at its two extremes (cycles)
+# Unknown constants, each at its two extremes (cycles). The specification
+# queues a group exactly 5 cycles after its completing beat and frees a bank
+# after its last read in the slot of cell L-1. Both stay ranges that hold the
+# exact figure, because narrowing them would move the gaps that some cases
+# derive from the latest corner.
 UNKNOWNS = {
     "ready": (1, 8),        # last beat to bank ready
     "start": (1, 4),        # bank ready to sweep start
     "prologue": (32, 32),   # sweep start to slot 0
     "decision": (53, 53),   # slot start to its decision
-    "release": (0, 1),      # bank freed early (last read) or at the last decision
+    "release": (0, 1),      # bank freed 1 or 8 cycles after the last slot starts
     "slip": (0, 1),         # input phase at the start of a run of beats
     "access": (2, 3),       # APB access length
 }

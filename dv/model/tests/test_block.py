@@ -189,7 +189,7 @@ def test_refused_writes():
 
 
 # -----------------------------------------------------------------------------
-# Open readings
+# Settled readings, each against the other reading
 # -----------------------------------------------------------------------------
 @pytest.mark.parametrize("reading", ["next", "drop"])
 def test_long_on_final_sweep(monkeypatch, reading):
@@ -261,16 +261,13 @@ def test_discarded_group_with_overrun(monkeypatch, reading):
     b.verify()
 
 
-@pytest.mark.parametrize("reading", ["read", "open"])
-def test_bank_free_after_last_read(monkeypatch, reading):
-    monkeypatch.setattr(readings, "BANK_FREE", reading)
-    if reading == "read":
-        case = cases.two_ready(1)
-        assert [g.azim & 0xF for g in case.model.completed] == [0, 1, 2, 0, 1, 2]
-    else:
-        # the case cannot place its one-beat group before the last decision
-        with pytest.raises((Ambiguous, AssertionError)):
-            cases.two_ready(1)
+def test_bank_free_after_last_read():
+    # the one-beat group takes the bank freed in the last slot of the sweep
+    case = cases.two_ready(1)
+    assert [g.azim & 0xF for g in case.model.completed] == [0, 1, 2, 0, 1, 2]
+    for detected, late in ((0, 2), (3, 5)):
+        g, h = case.model.completed[detected], case.model.completed[late]
+        assert (h.start.t > g.release.t).all() and (h.start.t < g.end.t).all()
 
 
 def test_run_on_ended_while_disabled():
@@ -300,14 +297,7 @@ def expected_read(case, addr):
     return [int(f[2], 16) for f in reads if int(f[1], 16) == addr]
 
 
-def read_mask(case, addr):
-    reads = [line.split() for line in case.model.apb_lines if line.startswith("R ")]
-    return [int(f[3], 16) for f in reads if int(f[1], 16) == addr]
-
-
-@pytest.mark.parametrize("reading", ["whole", "open"])
-def test_stalled_sink_merges(monkeypatch, reading):
-    monkeypatch.setattr(readings, "RECORD_FIFO", reading)
+def test_stalled_sink_merges():
     case = cases.sink_merge(1)
     assert expected_read(case, regs.CNT_SUM_LOST) == [cases.MERGE_LAST - cases.MERGE_FIRST - 3]
     status = expected_read(case, regs.IRQ_STATUS)[0]
@@ -315,7 +305,4 @@ def test_stalled_sink_merges(monkeypatch, reading):
     stalled = case.model.completed[cases.MERGE_FIRST:cases.MERGE_LAST + 1]
     kept = sum(g.hits for g in stalled) - sum(g.drops for g in stalled)
     assert kept == 16
-    if reading == "whole":
-        assert expected_read(case, regs.CNT_RPT_DROP) == [sum(g.drops for g in stalled)]
-    else:
-        assert read_mask(case, regs.CNT_RPT_DROP) == [0]
+    assert expected_read(case, regs.CNT_RPT_DROP) == [sum(g.drops for g in stalled)]
