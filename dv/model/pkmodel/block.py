@@ -54,6 +54,8 @@ class Commit:
         self.previous = previous
         self.group = None
         self.copy = None
+        self.since = request
+        self.idle = None
 
 
 def pack_iq(i, q, junk=None):
@@ -75,6 +77,7 @@ class Block:
         self.apb = Thread("apb")
         self.det = Thread("det")
         self.queue = Thread("queue")
+        self.copier = Thread("copy")
         self.last = {"stim": None, "apb": None}
         self.in_run = False
         self.backpressure = sink_ready_pct < 100
@@ -130,6 +133,7 @@ class Block:
         if seen is not None and before(e, seen):
             raise Ambiguous("%r written after %r but happens earlier" % (e, seen))
         self.last[thread.name] = e
+        self._settle(e)
         return e
 
     def _observe(self, event, outcome):
@@ -147,6 +151,14 @@ class Block:
         for event, value, outcome in self.observed:
             if outcome() != value:
                 raise Ambiguous("outcome at %r changed by a later event" % event)
+        for c in self.commits:
+            if c.idle is None or c.copy is not c.idle:
+                continue
+            for g in self.groups:
+                if g.start is c.since or order(g.start, c.since) < 0:
+                    continue
+                if order(c.idle, g.start) > 0:
+                    raise Ambiguous("%r starts before the idle copy %r" % (g.start, c.idle))
 
     def _commits_before(self, e):
         return tuple(k for k, c in enumerate(self.commits) if order(c.request, e) < 0)
@@ -164,9 +176,65 @@ class Block:
                 continue
             if order(c.request, event) > 0:
                 continue
-            if c.copy is None or order(c.copy, event) > 0:
+            copy = self._copy_event(c)
+            if copy is None or order(copy, event) > 0:
                 return c
         return None
+
+    # -------------------------------------------------------------------------
+    # Copy of a commit that no group has tagged
+    # -------------------------------------------------------------------------
+    # It happens once the detector is idle and both banks are free, unless a
+    # group starts first and takes the tag. Its time is known when every
+    # group in flight at the request, or at the discard that returned the
+    # tag, has ended or been discarded. Only the newest commit can still be
+    # pending, because a COMMIT write while one is pending has no effect.
+    def _idle_event(self, c):
+        if c.idle is not None:
+            return c.idle
+        since = c.since
+        ends = []
+        for g in self.groups:
+            if g.start is since or order(g.start, since) > 0:
+                continue
+            done = g.free_event if g.discarded else g.end
+            if done is since:
+                continue
+            if done is None:
+                return None
+            if order(done, since) > 0:
+                ends.append(done)
+        copier = self.copier
+        copier.join(since, 1)
+        for done in ends:
+            copier.join(done)
+        copier.advance(P["idle"])
+        c.idle = copier.event("idle copy")
+        return c.idle
+
+    def _copy_event(self, c):
+        if c.copy is not None:
+            return c.copy
+        if c.group is not None:
+            return None
+        return self._idle_event(c)
+
+    def _apply_idle(self, c, idle):
+        c.copy = idle
+        self.next_set = dict(c.snapshot)
+        self.active.add(idle, dict(c.snapshot))
+        self._irq(regs.IRQ_COMMIT_DONE, idle)
+
+    def _settle(self, e):
+        """Apply an idle copy that certainly happens before e."""
+        if not self.commits:
+            return
+        c = self.commits[-1]
+        if c.copy is not None or c.group is not None:
+            return
+        idle = self._idle_event(c)
+        if idle is not None and before(idle, e):
+            self._apply_idle(c, idle)
 
     # -------------------------------------------------------------------------
     # Input driver
@@ -247,9 +315,14 @@ class Block:
         # group start
         length = self.length.at(e)
         commit = None
-        for c in self.commits:
-            if c.copy is not c.request and c.group is None and order(c.request, e) < 0:
-                commit = c
+        last = self.commits[-1] if self.commits else None
+        if last is not None and last.copy is None and last.group is None \
+                and order(last.request, e) < 0:
+            idle = self._idle_event(last)
+            if idle is not None and order(idle, e) < 0:
+                self._apply_idle(last, idle)
+            else:
+                commit = last
         tagged = commit is not None
         if tagged:
             self.next_set = dict(commit.snapshot)
@@ -607,6 +680,8 @@ class Block:
             self.drop_len = g.length
         if g.tag is not None:
             g.tag.group = None
+            g.tag.since = e
+            g.tag.idle = None
             self.next_set = dict(g.tag.previous)
         if readings.HELD_FLAGS_ON_DISCARD == "pass":
             self.held_flags |= g.held
@@ -614,10 +689,10 @@ class Block:
     def poll_commit_done(self):
         self.apb.advance(P["access"] - 1)
         if self.commits:
-            last = self.commits[-1]
-            if last.copy is None:
-                raise Ambiguous("poll on a commit whose group is not complete")
-            self.apb.join(last.copy, 3)
+            copy = self._copy_event(self.commits[-1])
+            if copy is None:
+                raise Ambiguous("poll on a commit whose copy time is not known yet")
+            self.apb.join(copy, 3)
         e = self._event(self.apb, "poll commit")
         self._observe(e, lambda: self.pending_at(e) is None)
         self.apb.advance(1)

@@ -232,9 +232,11 @@ def input_errors(seed):
     model.header(0x431, trig=True)
     raw(*samples(20), tlast_at=19)
 
-    # overrun: two groups fill both banks, the third header finds none
+    # overrun: two groups fill both banks, the third header finds none. The
+    # commit is copied when group 3 drains, so no group carries its tag.
     c.sync()
     c.configure(mode=CA, n=8, p=4, g=1, m=1, length=length, scalars=offsets())
+    model.poll_commit_done()
     c.sync()
     model.stim_wait(3)
     for k in range(3):

@@ -14,7 +14,7 @@ import itertools
 
 import numpy as np
 
-THREADS = ("stim", "apb", "det", "queue")
+THREADS = ("stim", "apb", "det", "queue", "copy")
 MARGIN = 16
 SLOT = 8
 
@@ -31,6 +31,7 @@ UNKNOWNS = {
     "release": (0, 1),      # bank freed 1 or 8 cycles after the last slot starts
     "slip": (0, 1),         # input phase at the start of a run of beats
     "access": (2, 3),       # APB access length
+    "idle": (0, 3),         # block idle to the copy of an untagged commit
 }
 _CORNERS = list(itertools.product(*UNKNOWNS.values()))
 P = {name: np.array([c[k] for c in _CORNERS], dtype=np.int64)

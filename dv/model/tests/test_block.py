@@ -1,6 +1,7 @@
 # =============================================================================
 # test_block.py : trigger, commit, error and merge rules of the block model
 # =============================================================================
+import numpy as np
 import pytest
 
 from pkmodel import cases, readings, regs
@@ -105,6 +106,94 @@ def test_commit_at_once_when_idle():
     assert c.model.commits[-1].copy is c.model.commits[-1].request
     c.model.read(regs.ACT_CFG)
     assert int(c.model.apb_lines[-1].split()[2], 16) == regs.det_cfg(regs.OS, 0, 0, 8, 4, 6)
+
+
+def busy_commit(length=64):
+    """Group 0 complete, then a commit of an OS set with M = 2 while it is detected."""
+    c = Case("t", 1)
+    c.configure(regs.CA, n=16, p=8, g=2, m=1, length=length)
+    c.sync()
+    send(c.model, length, azim=1)
+    c.sync()
+    c.configure(regs.OS, n=8, p=4, kos=6, g=0, m=2, poll=False)
+    return c
+
+
+def last_read(model):
+    return int(model.apb_lines[-1].split()[2], 16)
+
+
+def test_untagged_commit_copied_when_idle():
+    c = busy_commit()
+    model = c.model
+    commit = model.commits[-1]
+    assert commit.copy is None and model.read(regs.CTRL) & 2
+    assert model.write(regs.OFF_CA_FULL, 5) == 1
+    model.poll_commit_done()
+    assert commit.copy is commit.idle
+    assert np.all(commit.idle.t > model.completed[0].end.t - 1)
+    model.read(regs.ACT_CFG)
+    assert last_read(model) == regs.det_cfg(regs.OS, 0, 0, 8, 4, 6)
+    model.read(regs.IRQ_STATUS)
+    assert last_read(model) & regs.IRQ_COMMIT_DONE
+    assert model.write(regs.OFF_CA_FULL, 5) == 0
+    c.sync()
+    send(model, 64, azim=2)
+    send(model, 64, azim=3)
+    g = model.completed[1]
+    assert g.m == 2 and g.dset.mode == regs.OS and g.tag is None
+    assert not g.flags & regs.FLAG_COMMIT
+    model.verify()
+
+
+def test_group_before_idle_takes_tag():
+    c = busy_commit()
+    model = c.model
+    c.sync()
+    send(model, 64, azim=2)          # starts while group 0 is detected
+    send(model, 64, azim=3)
+    g = model.completed[1]
+    assert g.m == 2 and g.flags & regs.FLAG_COMMIT
+    assert model.commits[-1].copy is g.start_det
+    model.verify()
+
+
+def test_group_start_near_idle_copy_is_ambiguous():
+    c = busy_commit()
+    model = c.model
+    c.sync()
+    end = model.completed[0].end
+    model.gap(int((end.t - model.stim.t).min()))
+    with pytest.raises(Ambiguous):
+        model.header(2)
+
+
+def test_returned_tag_copied_when_idle():
+    c = busy_commit()
+    model = c.model
+    c.sync()
+    model.trig_pulse()
+    model.gap(4)
+    model.header(2)                  # tagged group opens
+    for k in range(5):
+        model.sample(100, 0)
+    commit = model.commits[-1]
+    assert commit.group is model.group
+    c.sync()
+    c.ctrl(enable=0)                 # discarded, the tag returns
+    model.idle(100)
+    model.read(regs.STATUS, 0x60)
+    assert last_read(model) & 0x60 == 0x20
+    model.poll_commit_done()
+    assert commit.copy is commit.idle and commit.group is None
+    assert np.all(commit.idle.t > model.completed[0].end.t - 1)
+    c.ctrl(enable=1)
+    c.sync()
+    send(model, 64, azim=4)
+    send(model, 64, azim=5)
+    g = model.completed[1]
+    assert g.m == 2 and not g.flags & regs.FLAG_COMMIT and g.dset.mode == regs.OS
+    model.verify()
 
 
 def test_length_errors():
