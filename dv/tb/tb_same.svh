@@ -651,36 +651,63 @@ endtask
 // ---------------------------------------------------------------------------
 // Counter read and its increment
 // ---------------------------------------------------------------------------
-task automatic count_read_check(input logic [11:0] addr, input int index, input longint at,
-                                input logic [31:0] old_count, input logic [31:0] seen,
-                                input logic err, input string what);
+// A read samples its register in its setup cycle. Skew places that cycle
+// relative to the increment: -1 and 0 read the old count, +1 the new one.
+task automatic count_read_check(input logic [11:0] addr, input int index, input longint event_at,
+                                input longint skew, input logic [31:0] old_count,
+                                input logic [31:0] seen, input logic err, input string what);
+  logic [31:0] want;
+  want = (skew > 0) ? old_count + 32'd1 : old_count;
   if (err !== 1'b0) fail($sformatf("same: %s: read refused", what));
-  check_aligned(EV_CNT + index, at, what);
-  if (seen !== old_count)
-    fail($sformatf("same: %s: read in the increment cycle gave %0d, expected %0d", what, seen, old_count));
+  check_aligned(EV_CNT + index, event_at, what);
+  if (seen !== want)
+    fail($sformatf("same: %s: read with its setup %0d cycles from the increment gave %0d, expected %0d",
+                   what, skew, seen, want));
   reg_expect(addr, '1, old_count + 32'd1, {what, ": after the increment"});
+endtask
+
+task automatic proto_read(input longint skew, input string what);
+  logic [31:0] old_count;
+  logic [31:0] rdata;
+  logic        err;
+  longint      p;
+  reg_read(PK_REG_CNT_PROTO, old_count);
+  p = next_ready(longint'(cycle) + 6);
+  fork
+    drive_beat(p, 1'b0, 1'b0, SAME_NOISE, 1'b0);
+    apb_at(p + d_proto + skew + 1, 1'b0, PK_REG_CNT_PROTO, '0, rdata, err);
+  join
+  count_read_check(PK_REG_CNT_PROTO, CNT_PROTO_INDEX, p + d_proto, skew, old_count, rdata, err,
+                   what);
+endtask
+
+task automatic sweeps_read(input longint skew, input string what);
+  logic [31:0] old_count;
+  logic [31:0] rdata;
+  logic        err;
+  longint      last;
+  reg_read(PK_REG_CNT_SWEEPS, old_count);
+  run_group(SAME_LEN, targets(-1, -1), 16'hA601);
+  last_decision_cycle(SAME_LEN, last);
+  apb_at(last + d_sweeps + skew + 1, 1'b0, PK_REG_CNT_SWEEPS, '0, rdata, err);
+  count_read_check(PK_REG_CNT_SWEEPS, CNT_SWEEPS_INDEX, last + d_sweeps, skew, old_count, rdata,
+                   err, what);
+  wait_quiet();
 endtask
 
 task automatic same_count_read();
   logic [31:0] old_count;
   logic [31:0] rdata;
   logic        err;
-  longint      p;
   longint      h;
   longint      c;
   longint      at;
-  longint      last;
 
   // protocol error from a sample with no open sweep
   set_len(SAME_LEN);
-  reg_read(PK_REG_CNT_PROTO, old_count);
-  p = next_ready(longint'(cycle) + 6);
-  fork
-    drive_beat(p, 1'b0, 1'b0, SAME_NOISE, 1'b0);
-    apb_at(p + d_proto, 1'b0, PK_REG_CNT_PROTO, '0, rdata, err);
-  join
-  count_read_check(PK_REG_CNT_PROTO, CNT_PROTO_INDEX, p + d_proto, old_count, rdata, err,
-                   "CNT_PROTO read and increment");
+  proto_read(0, "CNT_PROTO read set up in the increment cycle");
+  proto_read(-1, "CNT_PROTO read accessed in the increment cycle");
+  proto_read(1, "CNT_PROTO read set up after the increment");
 
   // completed group
   reg_read(PK_REG_CNT_GROUPS, old_count);
@@ -688,40 +715,37 @@ task automatic same_count_read();
   at = h + 2 * SAME_LEN + d_groups;
   fork
     send_group(h, SAME_LEN, targets(26, -1), 16'hA600, h, c);
-    apb_at(at, 1'b0, PK_REG_CNT_GROUPS, '0, rdata, err);
+    apb_at(at + 1, 1'b0, PK_REG_CNT_GROUPS, '0, rdata, err);
   join
   expect_sweep(SAME_LEN, targets(26, -1), cur_cfg, 16'h0, 16'hA600);
-  count_read_check(PK_REG_CNT_GROUPS, CNT_GROUPS_INDEX, at, old_count, rdata, err,
-                   "CNT_GROUPS read and increment");
+  count_read_check(PK_REG_CNT_GROUPS, CNT_GROUPS_INDEX, at, 0, old_count, rdata, err,
+                   "CNT_GROUPS read set up in the increment cycle");
   wait_quiet();
 
-  // completed sweep
-  reg_read(PK_REG_CNT_SWEEPS, old_count);
-  run_group(SAME_LEN, targets(-1, -1), 16'hA601);
-  last_decision_cycle(SAME_LEN, last);
-  apb_at(last + d_sweeps, 1'b0, PK_REG_CNT_SWEEPS, '0, rdata, err);
-  count_read_check(PK_REG_CNT_SWEEPS, CNT_SWEEPS_INDEX, last + d_sweeps, old_count, rdata, err,
-                   "CNT_SWEEPS read and increment");
-  wait_quiet();
+  // completed sweep, counted with its last decision
+  sweeps_read(0, "CNT_SWEEPS read set up at the last decision");
+  sweeps_read(1, "CNT_SWEEPS read set up after the last decision");
   last_copy_seq = next_seq - 1;
 endtask
 
 // ---------------------------------------------------------------------------
 // HIST or SUM read and the end of a sweep
 // ---------------------------------------------------------------------------
-task automatic copy_read_at_end(input int len, input logic [11:0] addr, input logic [31:0] old_value,
-                                input logic [31:0] new_value, input string what);
+// The copy is taken with the last decision. Skew places the setup cycle of
+// the read relative to it.
+task automatic copy_read_at_end(input int len, input logic [11:0] addr, input longint skew,
+                                input logic [31:0] seen_value, input logic [31:0] new_value,
+                                input string what);
   logic [31:0] rdata;
   logic        err;
   longint      last;
   run_group(len, targets(10, -1), 16'hA700);
   last_decision_cycle(len, last);
-  apb_at(last + d_done, 1'b0, addr, '0, rdata, err);
+  apb_at(last + d_done + skew + 1, 1'b0, addr, '0, rdata, err);
   if (err !== 1'b0) fail($sformatf("same: %s: read refused", what));
   check_aligned(EV_DONE, last + d_done, what);
-  if (rdata !== old_value)
-    fail($sformatf("same: %s: read at the sweep end gave %0d, expected the old %0d", what, rdata,
-                   old_value));
+  if (rdata !== seen_value)
+    fail($sformatf("same: %s: read gave %0d, expected %0d", what, rdata, seen_value));
   wait_quiet();
   reg_expect(addr, '1, new_value, {what, ": new copy"});
   last_copy_seq = next_seq - 1;
@@ -733,10 +757,14 @@ task automatic same_copy_read();
   int g;
   n = cfg_n(cur_cfg);
   g = cfg_g(cur_cfg);
-  copy_read_at_end(SAME_LONG, PK_REG_SUM_CELLS, last_copy_len, SAME_LONG, "SUM_CELLS read and sweep end");
-  copy_read_at_end(SAME_LEN, PK_REG_HIST + 12'(4 * n), full_cells(n, g, SAME_LONG),
-                   full_cells(n, g, SAME_LEN), "HIST read and sweep end");
-  copy_read_at_end(SAME_LEN, PK_REG_SUM_SEQ, next_seq - 1, next_seq, "SUM_SEQ read and sweep end");
+  copy_read_at_end(SAME_LONG, PK_REG_SUM_CELLS, 0, last_copy_len, SAME_LONG,
+                   "SUM_CELLS read set up at the sweep end");
+  copy_read_at_end(SAME_LEN, PK_REG_HIST + 12'(4 * n), 0, full_cells(n, g, SAME_LONG),
+                   full_cells(n, g, SAME_LEN), "HIST read set up at the sweep end");
+  copy_read_at_end(SAME_LEN, PK_REG_SUM_SEQ, -1, next_seq - 1, next_seq,
+                   "SUM_SEQ read accessed at the sweep end");
+  copy_read_at_end(SAME_LEN, PK_REG_SUM_SEQ, 1, next_seq, next_seq,
+                   "SUM_SEQ read set up after the sweep end");
 endtask
 
 // ---------------------------------------------------------------------------
