@@ -53,6 +53,7 @@ class Commit:
         self.snapshot = snapshot
         self.previous = previous
         self.group = None
+        self.tags = []
         self.copy = None
         self.since = request
         self.idle = None
@@ -332,6 +333,7 @@ class Block:
                   azim=azim & 0xFFFF, power=[0] * length)
         if tagged:
             commit.group = g
+            commit.tags.append(g)
             g.flags |= regs.FLAG_COMMIT
         g.held = self.held_flags
         g.flags |= self.held_flags
@@ -851,5 +853,10 @@ class Block:
         commit = self.pending_at(e)
         if commit is None:
             return 0
-        tagged = commit.group is not None and order(commit.group.start, e) < 0
+        tagged = False
+        for g in commit.tags:
+            if order(g.start, e) > 0:
+                continue
+            if not g.discarded or order(g.free_event, e) > 0:
+                tagged = True
         return 1 << (6 if tagged else 5)

@@ -1454,6 +1454,120 @@ def thr_saturation(seed):
     return c
 
 
+# -----------------------------------------------------------------------------
+# commit_idle
+# -----------------------------------------------------------------------------
+# A COMMIT written while a group is in flight, with no header after it, is
+# copied once the detector drains, and the next group runs with the new set
+# but without the COMMIT flag. Twice more a group takes the tag and is then
+# discarded by clearing ENABLE with no further input. The tag returns, and the
+# copy happens when the detector drains, or at once when it is already idle.
+def commit_idle(seed):
+    c = Case("commit_idle", seed)
+    model = c.model
+    length = 128
+    sets = [
+        dict(mode=CA, n=16, p=8, g=2, kos=12, m=1, scalars=offsets()),
+        dict(mode=OS, n=24, p=12, g=1, kos=18, m=2, scalars=offsets(os_=2.0)),
+        dict(mode=GO, n=16, p=8, g=0, kos=12, m=3, scalars=offsets(go=2.5)),
+        dict(mode=ACOSD, n=16, p=10, g=1, kos=12, m=1, scalars=offsets(),
+             tables=acosd_tables(16)),
+    ]
+
+    def sweeps(count):
+        return [c.scene(length, targets=[(4, 20), (40, 15), (90, 18), (125, 20)])
+                for _ in range(count)]
+
+    def clear_commit_done():
+        model.write(regs.IRQ_STATUS, regs.IRQ_COMMIT_DONE)
+        model.read(regs.IRQ_STATUS, regs.IRQ_COMMIT_DONE)
+
+    def pending_commit(config):
+        """Write a set and COMMIT while a group is in flight."""
+        clear_commit_done()
+        c.configure(poll=False, **config)
+        for addr in (regs.CTRL, regs.STATUS, regs.ACT_CFG, regs.ACT_INTEG):
+            model.read(addr)
+        model.read(regs.IRQ_STATUS, regs.IRQ_COMMIT_DONE)
+        assert model.write(regs.DET_CFG, regs.det_cfg(CA, FWD, 2, 16, 8, 12)) == 1
+        assert model.write(regs.OFF_OS_FULL, 0x155) == 1
+
+    def tagged_open(azim):
+        """A group opens with the tag and stays open."""
+        i, q = sweeps(1)[0]
+        model.trig_pulse()
+        model.gap(4)
+        model.header(azim)
+        for k in range(10):
+            model.sample(int(i[k]), int(q[k]))
+        c.sync()
+        model.poll_tagged()
+        model.read(regs.ACT_INTEG)
+
+    def copied(config):
+        """Poll until the copy, then check the new set and the shadow port."""
+        model.poll_commit_done()
+        for addr in (regs.CTRL, regs.STATUS, regs.ACT_CFG, regs.ACT_INTEG, regs.IRQ_STATUS,
+                     regs.CNT_SWEEPS):
+            model.read(addr)
+        word = regs.det_cfg(config["mode"], FWD, config["g"], config["n"], config["p"],
+                            config["kos"])
+        assert model.write(regs.DET_CFG, word) == 0
+        assert model.write(regs.OFF_CA_FULL, config["scalars"][regs.OFF_CA_FULL]) == 0
+        model.read(regs.DET_CFG)
+
+    model.write(regs.IRQ_ENABLE, regs.IRQ_MASK)
+    c.configure(length=length, **sets[0])
+    c.sync()
+
+    # the detector drains group 0 and nothing follows
+    c.group(sweeps(1), azim=0x1800)
+    c.sync()
+    pending_commit(sets[1])
+    copied(sets[1])
+    c.sync()
+    c.group(sweeps(2), azim=0x1810)
+    c.sync()
+
+    # the tagged group is discarded while group 1 is still being detected
+    pending_commit(sets[2])
+    c.sync()
+    tagged_open(0x1820)
+    c.ctrl(enable=0)
+    model.read(regs.STATUS)
+    model.read(regs.CTRL)
+    assert model.write(regs.OFF_GO_FULL, 0) == 1
+    copied(sets[2])
+    c.ctrl(enable=1)
+    c.sync()
+    c.group(sweeps(3), azim=0x1830)
+    c.sync()
+
+    # the tagged group is discarded after group 2 has drained
+    pending_commit(sets[3])
+    c.sync()
+    tagged_open(0x1840)
+    model.apb_wait(2)
+    model.read(regs.STATUS)
+    model.read(regs.ACT_CFG)
+    c.ctrl(enable=0)
+    copied(sets[3])
+    c.ctrl(enable=1)
+    c.sync()
+    c.group(sweeps(1), azim=0x1850)
+    c.sync()
+    model.apb_wait(3)
+    model.idle(8)
+    for addr in (regs.CNT_GROUPS, regs.CNT_SWEEPS, regs.CNT_PROTO, regs.SUM_SEQ,
+                 regs.SUM_FLAGS, regs.ACT_CFG, regs.IRQ_STATUS, regs.STATUS, regs.CTRL):
+        model.read(addr)
+    got = [(g.azim, g.m, g.dset.mode, g.flags & regs.FLAG_COMMIT) for g in model.completed]
+    assert got == [(0x1800, 1, CA, 0), (0x1810, 2, OS, 0), (0x1830, 3, GO, 0),
+                   (0x1850, 1, ACOSD, 0)], got
+    assert all(c.copy is c.idle for c in model.commits[1:])
+    return c
+
+
 CASES = {
     "smoke_ca": smoke_ca,
     "ca_family": ca_family,
@@ -1479,4 +1593,5 @@ CASES = {
     "two_ready": two_ready,
     "recip_depths": recip_depths,
     "thr_saturation": thr_saturation,
+    "commit_idle": commit_idle,
 }
