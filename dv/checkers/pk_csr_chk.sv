@@ -47,8 +47,13 @@ module pk_csr_chk (
   assert property (pslverr |-> psel && penable && pready)
   else $error("pslverr outside the access phase");
 
+  // A random initial state gets no reset edge in simulation, so the outputs
+  // clear only at the first clock edge, which is skipped.
+  reg chk_edge_seen = 1'b0;
+  always @(posedge clk) chk_edge_seen <= 1'b1;
+
   a_apb_reset :
-  assert property (@(posedge clk) disable iff (1'b0) !rst_n |-> !pready && !irq)
+  assert property (@(posedge clk) disable iff (1'b0) chk_edge_seen && !rst_n |-> !pready && !irq)
   else $error("pready or irq high in reset");
 
   // Host rules the registers rely on

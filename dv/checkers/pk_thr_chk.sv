@@ -84,8 +84,13 @@ module pk_thr_chk #(
   a_dec_depth :
   assert property (thr_dec_valid |-> thr_dec_depth <= WIN_MAX);
 
+  // A random initial state gets no reset edge in simulation, so the outputs
+  // clear only at the first clock edge, which is skipped.
+  reg chk_edge_seen = 1'b0;
+  always @(posedge clk) chk_edge_seen <= 1'b1;
+
   a_dec_reset :
-  assert property (@(posedge clk) disable iff (1'b0) !rst_n |-> !thr_dec_valid);
+  assert property (@(posedge clk) disable iff (1'b0) chk_edge_seen && !rst_n |-> !thr_dec_valid);
 
 endmodule
 
