@@ -154,8 +154,11 @@ disabled) still consumes a trigger. A discarded group takes its flags with
 it, OVERRUN and a passed-on LONG included, while a commit tag passes to the
 next group that starts.
 
-A completed group is queued for the detector, and counted in CNT_GROUPS, 5
-cycles after the beat that completes it. A group starts in the cycle its
+The block acts on a cleared ENABLE in the cycle after the write's access
+cycle, so an open group is discarded then, and a read set up in that cycle
+still shows the group in STATUS. A completed group is queued for the
+detector, and counted in CNT_GROUPS, 5 cycles after the beat that completes
+it. A group starts in the cycle its
 first header is accepted.
 
 4 Detection
@@ -328,7 +331,8 @@ at the start of its access cycle.
 -------
 
 The registers are listed in the table below. Unlisted addresses are
-unmapped, and so is every address with ``paddr[1:0]`` other than 0. Types are RW (read-write), RO (read-only), SH (shadow, read-write,
+unmapped, and so is every address with ``paddr[1:0]`` other than 0. An
+access refused with ``pslverr`` reads as 0. Types are RW (read-write), RO (read-only), SH (shadow, read-write,
 takes effect by COMMIT), W1C (write 1 to clear) and LIVE (read-write, used
 at the next group start).
 
