@@ -140,7 +140,7 @@ def draw(args):
         for entry in filter(None, picked):
             unit, path, number = entry.split("\t")
             old = open(path).read().split("\n")[int(number) - 1]
-            index = len(rows) + len(new_rows)
+            index = max([int(r["id"][1:]) for r in rows] + [0]) + len(new_rows)
             _, new = operator_for(old.split("//")[0].rstrip(), index)
             new_rows.append({
                 "id": f"M{index + 1:02d}", "unit": unit, "file": path,
