@@ -23,7 +23,7 @@ include dv/coverage/coverage.mk
 include dv/stats/stats.mk
 
 .PHONY: check lint lint-verilator lint-slang test test-model elab mutants \
-        mutants-draw clean
+        mutants-draw mutants-equiv clean
 
 # -----------------------------------------------------------------------------
 # Everything CI runs
@@ -70,6 +70,13 @@ mutants:
 
 mutants-draw:
 	$(PYTHON) scripts/mutants.py draw --build $(BUILD_DIR)/mutants
+
+# Rows marked equivalent in the table, proved again. Outside check because the
+# equivalence runs take several minutes each.
+mutants-equiv:
+	$(PYTHON) scripts/mutants.py equiv --build $(BUILD_DIR)/mutants \
+	    --ids $$(awk -F'\t' '$$9 ~ /^equivalent/ { printf "%s%s", sep, $$1; sep = "," }' \
+	    dv/mutants/mutants.tsv)
 
 clean:
 	rm -rf $(BUILD_DIR)

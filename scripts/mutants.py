@@ -184,6 +184,8 @@ def run_one(row, root, build):
                               stderr=subprocess.STDOUT)
     if test.returncode != 0:
         return "killed"
+    if row["waiver"].startswith("equivalent"):
+        return "equivalent"
     return "waived" if row["waiver"] != "-" else "survived"
 
 
@@ -207,16 +209,73 @@ def run(args):
     killed = sum(1 for _, s in results if s == "killed")
     survivors = sum(1 for _, s in results if s == "survived")
     waived = sum(1 for _, s in results if s == "waived")
-    print(f"mutants: {killed} killed, {survivors} survived, {waived} waived, "
-          f"{len(results) - killed - survivors - waived} left the table, "
+    proved = sum(1 for _, s in results if s == "equivalent")
+    print(f"mutants: {killed} killed, {survivors} survived, {proved} equivalent, "
+          f"{waived} waived, "
+          f"{len(results) - killed - survivors - waived - proved} left the table, "
           f"{len(results)} rows")
     if survivors or waived > 2 or not results:
         sys.exit(1)
 
 
+def equiv(args):
+    """Prove a surviving row equivalent to the design at its module's ports."""
+    rows = [row for row in read_table() if row["id"] in args.ids.split(",")]
+    root = os.getcwd()
+    sources = [line.strip() for line in open("rtl/pk_cfar.f")
+               if line.strip().endswith(".v")]
+    failed = 0
+    for row in rows:
+        work = os.path.abspath(os.path.join(args.build, "equiv", row["id"]))
+        shutil.rmtree(work, ignore_errors=True)
+        os.makedirs(work)
+        lines = open(row["file"]).read().split("\n")
+        index = int(row["line"]) - 1
+        indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+        lines[index] = indent + row["new"]
+        gate = os.path.join(work, "gate.v")
+        open(gate, "w").write("\n".join(lines))
+        top = os.path.splitext(os.path.basename(row["file"]))[0]
+        miter = os.path.join(root, "dv", "mutants", "equiv",
+                             top.replace("pk_", "", 1) + "_miter.sby")
+        if os.path.exists(miter):
+            # the module is equal only under the stream it is given, so a
+            # miter harness with that stream's assumptions decides it
+            text = open(gate).read().replace(f"module {top} ", f"module {top}_gate ", 1)
+            open(os.path.join(work, f"{top}_gate.v"), "w").write(text)
+            job = os.path.join(work, "job.sby")
+            open(job, "w").write(open(miter).read().replace(
+                f"\n{top}_gate.v", f"\n{work}/{top}_gate.v"))
+            result = subprocess.run(["sby", "-f", "-d", os.path.join(work, "run"), job],
+                                    cwd=root, stdout=open(os.path.join(work, "sby.log"), "w"),
+                                    stderr=subprocess.STDOUT)
+            status = "equivalent" if result.returncode == 0 else "not proved"
+            failed += result.returncode != 0
+            print(f"{row['id']} {top} {status} (miter)", flush=True)
+            continue
+        include = os.path.join(root, "rtl", "include")
+        gold_files = " ".join(os.path.join(root, f) for f in sources)
+        gate_files = " ".join(gate if f == row["file"] else os.path.join(root, f)
+                              for f in sources)
+        job = os.path.join(work, "job.eqy")
+        with open(job, "w") as handle:
+            for side, files in (("gold", gold_files), ("gate", gate_files)):
+                handle.write(f"[{side}]\nread_verilog -I{include} {files}\n"
+                             f"prep -top {top}\nasync2sync\n\n")
+            handle.write("[strategy simple]\nuse sat\ndepth 5\n")
+        result = subprocess.run(["eqy", "-f", "job.eqy"], cwd=work,
+                                stdout=open(os.path.join(work, "eqy.log"), "w"),
+                                stderr=subprocess.STDOUT)
+        status = "equivalent" if result.returncode == 0 else "not proved"
+        failed += result.returncode != 0
+        print(f"{row['id']} {top} {status}", flush=True)
+    if failed or not rows:
+        sys.exit(1)
+
+
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("action", choices=["draw", "run"])
+    parser.add_argument("action", choices=["draw", "run", "equiv"])
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed", default="first-draw")
     parser.add_argument("--build", default="build/mutants")
@@ -224,7 +283,7 @@ def main():
     parser.add_argument("--units", default="")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     args = parser.parse_args()
-    {"draw": draw, "run": run}[args.action](args)
+    {"draw": draw, "run": run, "equiv": equiv}[args.action](args)
 
 
 if __name__ == "__main__":
