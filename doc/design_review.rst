@@ -9,7 +9,8 @@ Design Review Findings
 The plan was reviewed against the requirements before the RTL was written,
 by working concrete cases through it at limits, under errors and across
 mode changes, and by recomputing its budgets. A second reading of the plan
-added cases 8 to 12. The table below gives each failing case, its severity,
+added cases 8 to 12, and a review of the finished RTL against the
+specification added case 13, which changed the commit rule. The table below gives each failing case, its severity,
 the fix, and the test or run that covers it. Test names are the top-level
 cases run by ``make test`` unless another target is named.
 
@@ -87,29 +88,43 @@ cases run by ``make test`` unless another target is named.
      - M is part of the shadow set. The first group that starts after COMMIT
        takes the new M and a tag, and the detector copies the rest of the set
        when that group's sweep starts.
-     - ``config_steps`` and ``registers`` (COMMIT with a group in flight)
+     - ``config_steps``, ``midsweep_reprogram`` and ``registers`` (COMMIT
+       with a group in flight)
    * - 9
      - An unfinished group survived a disable and absorbed the sweeps sent
        after re-enabling, with the old trigger time and azimuth.
      - High
      - Clearing ENABLE discards the open group and frees its bank.
-     - ``input_errors`` (ENABLE cleared mid-group and set again)
+     - ``input_errors`` and ``enable_midsweep`` (ENABLE cleared mid-group
+       and set again)
    * - 10
      - Table writes made while COMMIT was pending gave one sweep a mixture of
        two constant sets.
      - High
      - Shadow writes are refused with ``pslverr`` while a commit is pending.
        A commit with no group in flight copies at once.
-     - ``config_steps`` (refused writes while pending)
+     - ``config_steps`` and ``midsweep_reprogram`` (refused writes while
+       pending), ``same_cycle`` (shadow write in the cycle of the copy)
    * - 11
      - A trigger in the cycle of its header's acceptance could give the
        sweep the previous trigger time, depending on the input phase.
      - Medium
      - A trigger in the cycle of header acceptance belongs to that header.
-     - ``input_errors`` (trigger in the acceptance cycle)
+     - ``input_errors`` and ``same_cycle`` (trigger in the acceptance
+       cycle)
    * - 12
      - The histogram and summary could change between the reads of one
        sweep's words.
      - Medium
      - CTRL.HOLD freezes the readable summary and histogram together.
-     - ``registers`` (HOLD across a sweep end)
+     - ``registers`` (HOLD across a sweep end) and ``same_cycle`` (reads
+       and a HOLD write in the cycle of the sweep end)
+   * - 13
+     - A commit requested while the detector was busy, followed by a stop
+       of the input, stayed pending for good. Every shadow write was then
+       refused until a header arrived or the block was reset.
+     - Medium
+     - A pending commit that no group has tagged is copied in the first
+       cycle in which the detector is idle, both banks are free and no group
+       starts.
+     - ``commit_idle``
