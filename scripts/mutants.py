@@ -110,6 +110,23 @@ def candidates():
     return pools
 
 
+def locate(lines, row):
+    """Index of the row's line: the line with its old text nearest its number."""
+    want = int(row["line"]) - 1
+    hits = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+    return min(hits, key=lambda i: abs(i - want)) if hits else None
+
+
+def mutate(lines, row):
+    index = locate(lines, row)
+    if index is None:
+        return None
+    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+    lines = list(lines)
+    lines[index] = indent + row["new"]
+    return lines
+
+
 def read_table():
     if not os.path.exists(TABLE):
         return []
@@ -167,12 +184,9 @@ def run_one(row, root, build):
         if name not in ("rtl", "build", ".git"):
             os.symlink(os.path.join(root, name), os.path.join(work, name))
     target = os.path.join(work, row["file"])
-    lines = open(target).read().split("\n")
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
+    lines = mutate(open(target).read().split("\n"), row)
+    if lines is None:
         return "line gone"
-    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
-    lines[index] = indent + row["new"]
     open(target, "w").write("\n".join(lines))
     log = os.path.join(work, "run.log")
     make = ["make", "-C", work, f"BUILD_DIR={work}/build"]
@@ -229,13 +243,17 @@ def equiv(args):
         work = os.path.abspath(os.path.join(args.build, "equiv", row["id"]))
         shutil.rmtree(work, ignore_errors=True)
         os.makedirs(work)
-        lines = open(row["file"]).read().split("\n")
-        index = int(row["line"]) - 1
-        indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
-        lines[index] = indent + row["new"]
+        lines = mutate(open(row["file"]).read().split("\n"), row)
+        if lines is None:
+            print(f"{row['id']} line gone", flush=True)
+            failed += 1
+            continue
         gate = os.path.join(work, "gate.v")
         open(gate, "w").write("\n".join(lines))
         top = os.path.splitext(os.path.basename(row["file"]))[0]
+        named = re.search(r"eqy on (\w+)", row["waiver"])
+        if named:
+            top = named.group(1)
         miter = os.path.join(root, "dv", "mutants", "equiv",
                              top.replace("pk_", "", 1) + "_miter.sby")
         if os.path.exists(miter):
@@ -261,7 +279,12 @@ def equiv(args):
         with open(job, "w") as handle:
             for side, files in (("gold", gold_files), ("gate", gate_files)):
                 handle.write(f"[{side}]\nread_verilog -I{include} {files}\n"
-                             f"prep -top {top}\nasync2sync\n\n")
+                             f"prep -flatten -top {top}\nasync2sync\n\n")
+            # the mutated signal itself differs, so only the ports are matched
+            target = re.match(r"\s*(?:assign\s+|default:\s*)?(\w+)", row["old"])
+            if target:
+                handle.write(f"[match {top}]\ngold-nomatch {target.group(1)}\n"
+                             f"gate-nomatch {target.group(1)}\n\n")
             handle.write("[strategy simple]\nuse sat\ndepth 5\n")
         result = subprocess.run(["eqy", "-f", "job.eqy"], cwd=work,
                                 stdout=open(os.path.join(work, "eqy.log"), "w"),
