@@ -1,9 +1,9 @@
 # =============================================================================
 # coverage.mk : line, branch and cover point coverage of the RTL
 # =============================================================================
-# Included from the top Makefile after tb.mk, whose case list, case folders
-# and reset tests it reuses. Every case runs on a coverage build of the
-# top-level testbench with the test plan's cover points bound in.
+# Included from the top Makefile after tb.mk, whose case list, case folders,
+# reset tests and same-cycle tests it reuses. Every case runs on a coverage
+# build of the top-level testbench with the test plan's cover points bound in.
 
 BUILD_DIR ?= build
 PYTHON    ?= python3
@@ -25,13 +25,21 @@ COV_VERILATOR := $(VERILATOR) --binary --timing --assert --build-jobs $(NPROC) \
                  --coverage-line --coverage-user --output-split 4000 \
                  -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
-COV_SOURCES := $(wildcard dv/tb/*.sv dv/checkers/pk_cfar_port_chk.sv) dv/tb/tb.f \
-               dv/checkers/pk_cfar_cov.sv $(wildcard rtl/*.v rtl/*/*.v rtl/include/*.vh) $(RTL_F)
+# The testbench's own waivers apply. Coverage counters inside a checker
+# function called with $past make Verilator report a side effect, which can
+# only skew the count of that function's lines, outside rtl/.
+COV_VLT_WAIVE := $(TB_VLT_WAIVE) -Wno-SIDEEFFECT
 
-# Runs: every named case, the reset tests and the random initial state cases
+COV_SOURCES := $(wildcard dv/tb/*.sv dv/tb/*.svh dv/checkers/*.sv dv/checkers/*.f) dv/tb/tb.f \
+               $(wildcard rtl/*.v rtl/*/*.v rtl/include/*.vh) $(RTL_F)
+
+# Runs: every named case, the reset tests, the same-cycle tests and the
+# random initial state cases
 COV_CASES       ?= $(TB_CASES)
 COV_RESET_TESTS ?= $(TB_RESET_TESTS)
 COV_RESET_CASE  ?= $(TB_RESET_CASE)
+COV_SAME_TESTS  ?= $(TB_SAME_TESTS)
+COV_SAME_CASE   ?= $(TB_SAME_CASE)
 COV_RANDOM      ?= $(TB_RANDOM_CASES)
 
 .PHONY: coverage coverage-build coverage-report
@@ -41,22 +49,25 @@ COV_RANDOM      ?= $(TB_RANDOM_CASES)
 # -----------------------------------------------------------------------------
 $(COV_OUT)/vl%/Vtb: $(COV_SOURCES)
 	@mkdir -p $(COV_OUT)
-	$(COV_VERILATOR) -Mdir $(COV_OUT)/vl$* -f $(RTL_F) -f dv/tb/tb.f dv/checkers/pk_cfar_cov.sv \
-	    --top-module tb -GINSTANCES=$* --x-assign unique --x-initial unique -o Vtb \
+	$(COV_VERILATOR) $(COV_VLT_WAIVE) -Mdir $(COV_OUT)/vl$* -f $(RTL_F) -f dv/tb/tb.f \
+	    dv/checkers/pk_cfar_cov.sv --top-module tb -GINSTANCES=$* \
+	    --x-assign unique --x-initial unique -o Vtb \
 	    >$(COV_OUT)/vl$*.log 2>&1 || { tail -n 20 $(COV_OUT)/vl$*.log; exit 1; }
 
+# The model writes the cases while the two builds compile.
 coverage-build:
-	@$(MAKE) -f $(firstword $(MAKEFILE_LIST)) --no-print-directory -j 2 \
-	    $(COV_OUT)/vl1/Vtb $(COV_OUT)/vl4/Vtb
+	@$(MAKE) -f $(firstword $(MAKEFILE_LIST)) --no-print-directory -j $(NPROC) \
+	    tb-cases $(COV_OUT)/vl1/Vtb $(COV_OUT)/vl4/Vtb
 
 # -----------------------------------------------------------------------------
 # Runs in parallel, one coverage file each, then the report
 # -----------------------------------------------------------------------------
-coverage: tb-cases coverage-build
+coverage: coverage-build
 	@rm -rf $(COV_OUT)/runs $(COV_OUT)/logs $(COV_OUT)/failed.txt
 	@mkdir -p $(COV_OUT)/runs $(COV_OUT)/logs
 	@{ for c in $(COV_CASES); do echo "$$c $(TB_CASE_DIR)/$$c case"; done; \
 	   for t in $(COV_RESET_TESTS); do echo "$$t $(TB_CASE_DIR)/$(COV_RESET_CASE) $$t"; done; \
+	   for t in $(COV_SAME_TESTS); do echo "$$t $(TB_CASE_DIR)/$(COV_SAME_CASE) $$t"; done; \
 	   for c in $(COV_RANDOM); do echo "$${c}_random $(TB_CASE_DIR)/$$c case random"; done; } \
 	 | xargs -P $(NPROC) -L 1 sh -c '$(COV_DIR)/run_cov.sh $(COV_OUT) "$$0" "$$1" "$$2" $(COV_SEED) $$3'
 	@status=0; $(COV_REPORT) || status=1; \
