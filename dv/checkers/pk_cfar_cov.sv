@@ -363,17 +363,21 @@ module pk_cfar_cov (
   // ===========================================================================
   // Requests meeting in one cycle
   // ===========================================================================
+  // A write meets an event in its access cycle, a read in its setup cycle,
+  // where the register is sampled.
   logic       apb_access;
+  logic       apb_setup_read;
   logic       ctrl_write;
   logic       cnt_read;
   logic [2:0] cnt_index;
   logic       copy_read;
 
-  assign apb_access = psel && penable && pready;
-  assign ctrl_write = apb_access && pwrite && paddr == PK_REG_CTRL && !pslverr;
-  assign cnt_read   = apb_access && !pwrite && paddr >= PK_REG_CNT_GROUPS && paddr <= PK_REG_CNT_SWEEPS;
-  assign cnt_index = 3'((paddr - PK_REG_CNT_GROUPS) >> 2);
-  assign copy_read  = apb_access && !pwrite &&
+  assign apb_access     = psel && penable && pready;
+  assign apb_setup_read = psel && !penable && !pwrite && !apb_unmapped;
+  assign ctrl_write     = apb_access && pwrite && paddr == PK_REG_CTRL && !pslverr;
+  assign cnt_read       = apb_setup_read && paddr >= PK_REG_CNT_GROUPS && paddr <= PK_REG_CNT_SWEEPS;
+  assign cnt_index      = 3'((paddr - PK_REG_CNT_GROUPS) >> 2);
+  assign copy_read      = apb_setup_read &&
       ((paddr >= PK_REG_SUM_SEQ && paddr <= PK_REG_SUM_FLAGS) || paddr >= PK_REG_HIST);
 
   c_same_shadow_copy :
