@@ -140,6 +140,11 @@ def main():
     subprocess.run([args.tool, "--annotate", os.path.join(args.out, "annotated"),
                     "--annotate-min", "1", merged], check=True, stdout=subprocess.DEVNULL)
 
+    names = sorted(os.path.splitext(os.path.basename(path))[0] for path in args.runs)
+    with open(os.path.join(args.out, "runs.txt"), "w") as handle:
+        handle.write("".join(f"{name}\n" for name in names))
+    print(f"runs merged: {len(names)}")
+
     points = read_points(merged)
     exclusions = read_exclusions(args.exclusions, errors)
     used = set()
