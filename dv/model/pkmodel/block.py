@@ -41,6 +41,7 @@ class Group:
         self.sweeps = 0
         self.discarded = False
         self.free_event = None
+        self.blind = []
         self.release = None
         self.start_det = None
         self.end = None
@@ -99,6 +100,7 @@ class Block:
         self.irq_clears = []
         self.counts = {a: [] for a in regs.COUNTERS}
         self.commits = []
+        self.discarding = None
 
         # ingest
         self.trig_count = 0
@@ -557,6 +559,7 @@ class Block:
     # Shared commands
     # -------------------------------------------------------------------------
     def barrier(self, label):
+        self._apb_command()
         barrier(self.stim, self.apb)
         self.in_run = False
         self.stim_lines.append("B %s" % label)
@@ -569,6 +572,7 @@ class Block:
         self.stim_lines.append("D %d" % seq)
 
     def apb_wait(self, seq):
+        self._apb_command()
         g = self._group_by_seq(seq)
         self.apb.join(g.end, 2)
         self.apb_lines.append("D %d" % seq)
@@ -587,10 +591,12 @@ class Block:
     # APB host
     # -------------------------------------------------------------------------
     def idle(self, cycles):
+        self._apb_command()
         self.apb.advance(cycles)
         self.apb_lines.append("I %d" % cycles)
 
     def write(self, addr, data, strb=0xF):
+        self._apb_command()
         self.apb.advance(P["access"] - 1)
         e = self._event(self.apb, "write %03x" % addr)
         self.apb.advance(1)
@@ -674,6 +680,7 @@ class Block:
             return
         g.discarded = True
         g.free_event = e
+        self.discarding = g
         self.group = None
         if self.sweep_open:
             self.sweep_open = False
@@ -688,7 +695,22 @@ class Block:
         if readings.HELD_FLAGS_ON_DISCARD == "pass":
             self.held_flags |= g.held
 
+    # The block acts on a cleared ENABLE in the cycle after the write's access
+    # cycle, which is the setup cycle of the next access when the host goes
+    # on at once. A read set up there still sees the discarded group.
+    def _apb_command(self):
+        g = self.discarding
+        self.discarding = None
+        return g
+
+    def _freed(self, g, e):
+        """Whether the discard of g is seen by an event of another thread."""
+        if not g.discarded or g.free_event is e or e in g.blind:
+            return False
+        return order(g.free_event, e) < 0
+
     def poll_commit_done(self):
+        self._apb_command()
         self.apb.advance(P["access"] - 1)
         if self.commits:
             copy = self._copy_event(self.commits[-1])
@@ -703,6 +725,7 @@ class Block:
 
     def poll_tagged(self):
         """Poll STATUS until the pending commit's tag is on a started group."""
+        self._apb_command()
         self.apb.advance(P["access"] - 1)
         commit = self.commits[-1] if self.commits else None
         if commit is None or commit.copy is commit.request or commit.group is None:
@@ -718,6 +741,7 @@ class Block:
     def poll_idle(self):
         if self.group is not None:
             raise Ambiguous("idle poll while a group is open")
+        self._apb_command()
         self.apb.advance(P["access"] - 1)
         live = [g for g in self.groups if not g.discarded]
         if live:
@@ -728,9 +752,12 @@ class Block:
         self.apb_lines.append("P %03x %08x %08x" % (regs.STATUS, 0x1F, 0))
 
     def read(self, addr, mask=0xFFFFFFFF):
+        discarded = self._apb_command()
         self.apb.advance(P["access"] - 1)
         e = self._event(self.apb, "read %03x" % addr)
         self.apb.advance(1)
+        if discarded is not None:
+            discarded.blind.append(e)
         if addr not in regs.MAPPED:
             self.apb_lines.append("R %03x %08x %08x 1" % (addr, 0, 0))
             return None
@@ -836,8 +863,11 @@ class Block:
         for g in self.groups:
             if order(g.start, e) > 0:
                 continue
-            free = g.free_event if g.discarded else g.release
-            if free is None or order(free, e) > 0:
+            if g.discarded:
+                freed = self._freed(g, e)
+            else:
+                freed = g.release is not None and order(g.release, e) < 0
+            if not freed:
                 in_flight = True
             if g.start_det is not None and order(g.start_det, e) < 0 \
                     and order(g.end, e) > 0:
@@ -857,6 +887,6 @@ class Block:
         for g in commit.tags:
             if order(g.start, e) > 0:
                 continue
-            if not g.discarded or order(g.free_event, e) > 0:
+            if not self._freed(g, e):
                 tagged = True
         return 1 << (6 if tagged else 5)

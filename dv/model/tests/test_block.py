@@ -196,6 +196,25 @@ def test_returned_tag_copied_when_idle():
     model.verify()
 
 
+def test_discard_after_the_write_cycle():
+    c = busy_commit()
+    model = c.model
+    c.sync()
+    model.trig_pulse()
+    model.gap(4)
+    model.header(2)                  # tagged group opens
+    for k in range(5):
+        model.sample(100, 0)
+    c.sync()
+    model.idle(100)
+    c.ctrl(enable=0)
+    model.read(regs.STATUS, 0x60)    # set up in the cycle of the discard
+    assert last_read(model) & 0x60 == 0x40
+    model.read(regs.STATUS, 0x60)
+    assert last_read(model) & 0x60 == 0x20
+    model.verify()
+
+
 def test_length_errors():
     b = enabled_block()
     b.write(regs.INTEG, 2)
