@@ -759,8 +759,8 @@ class Block:
         if discarded is not None:
             discarded.blind.append(e)
         if addr not in regs.MAPPED:
-            self.apb_lines.append("R %03x %08x %08x 1" % (addr, 0, 0))
-            return None
+            self.apb_lines.append("R %03x %08x %08x 1" % (addr, 0, mask))
+            return 0
         value, known = self._read(addr, e)
         if addr not in regs.SHADOW:
             self._observe(e, lambda: self._read(addr, e))

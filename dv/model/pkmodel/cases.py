@@ -562,6 +562,11 @@ def registers(seed):
         model.read(addr)
     model.poll_idle()
     model.read(regs.STATUS)
+
+    # refused reads, past the end of each table and unaligned, read as 0
+    for addr in (0x03C, 0x09C, 0x100, 0x1C0, 0x2C4, 0x360, 0x3E4, 0x4C4, 0x800, 0xFFC,
+                 0x009, 0x0A3, 0x206, 0x401):
+        model.read(addr)
     return c
 
 

@@ -215,6 +215,13 @@ def test_discard_after_the_write_cycle():
     model.verify()
 
 
+def test_refused_read_is_zero():
+    b = Block()
+    for addr in (0x038, 0x1C0, 0x009):
+        assert b.read(addr) == 0
+        assert b.apb_lines[-1] == "R %03x 00000000 ffffffff 1" % addr
+
+
 def test_length_errors():
     b = enabled_block()
     b.write(regs.INTEG, 2)
