@@ -403,6 +403,10 @@ class Block:
             self.drop_pos += 1
             if tlast or self.drop_pos >= self.drop_len:
                 self.drop = None
+                if not tlast and readings.RUN_ON_AFTER_DROP == "length":
+                    self.drop = "long"
+                    self.long_count = 0
+                    self.long_group = None
         elif self._observe(e, lambda: self.enable.at(e)):
             self._count(regs.CNT_PROTO, e)
             self._irq(regs.IRQ_PROTO, e)
@@ -421,7 +425,7 @@ class Block:
         if not self._observe(e, lambda: self.enable.at(e)):
             return
         g = self.long_group
-        if g.seq is None:
+        if g is not None and g.seq is None:
             g.flags |= regs.FLAG_LONG
         elif readings.LONG_ON_FINAL_SWEEP == "next":
             self.held_flags |= regs.FLAG_LONG

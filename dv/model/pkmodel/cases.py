@@ -6,7 +6,7 @@ import os
 
 import numpy as np
 
-from . import regs, stimulus
+from . import readings, regs, stimulus
 from .case import NOISE, Case, FrontEnd, Instances
 from .detector import DetectorSet
 from .timing import MARGIN, P, Ambiguous
@@ -1573,6 +1573,110 @@ def commit_idle(seed):
     return c
 
 
+# -----------------------------------------------------------------------------
+# dropped_tail
+# -----------------------------------------------------------------------------
+# Sweeps dropped by overrun and by ENABLE clear at their first header still
+# end at tlast or at their L-th sample. Beats after that end and before the
+# next header have no open sweep, so each counts in CNT_PROTO once ENABLE is
+# set. A dropped sweep counts no length error of its own. The counters are
+# read after every step, and a group after each overrun carries OVERRUN.
+def dropped_tail(seed):
+    c = Case("dropped_tail", seed)
+    model = c.model
+    length = 64
+    c.configure(mode=CA, n=16, p=8, g=2, kos=12, m=1, length=length, scalars=offsets())
+    c.sync()
+
+    def raw(count, tlast_at=None):
+        i, q = c.scene(count)
+        for k in range(count):
+            model.sample(int(i[k]), int(q[k]), tlast=(k == tlast_at))
+
+    def header(azim):
+        model.trig_pulse()
+        model.gap(2)
+        model.header(azim)
+
+    def counters():
+        c.sync()
+        model.idle(16)
+        for addr in (regs.CNT_PROTO, regs.CNT_LENGTH, regs.CNT_OVERRUN):
+            model.read(addr)
+
+    def set_enable(enable):
+        c.sync()
+        c.ctrl(enable=enable)
+        c.sync()
+
+    def overrun(azim):
+        """Two groups hold both banks, then a header finds none."""
+        first = len(model.completed)
+        if first:
+            model.stim_wait(first - 1)
+        c.sweep(*c.scene(length, targets=[(20, 20)]), azim=azim)
+        c.sweep(*c.scene(length, targets=[(40, 20)]), azim=azim + 1, lead_gap=2)
+        header(azim + 2)
+        return first
+
+    # overrun, tlast at the 20th sample, then three strays
+    first = overrun(0x1900)
+    raw(20, tlast_at=19)
+    model.gap(6)
+    raw(3, tlast_at=2)
+    model.stim_wait(first)
+    c.sweep(*c.scene(length, targets=[(30, 20)]), azim=0x1903)
+    counters()
+
+    # ENABLE clear at the header and set again within the sweep, which stays
+    # dropped up to its tlast at the 24th sample, then two strays
+    set_enable(0)
+    header(0x1910)
+    raw(10)
+    set_enable(1)
+    raw(14, tlast_at=13)
+    raw(2)
+    counters()
+
+    # ENABLE set after the tlast of a disabled sweep, then three strays and a
+    # normal group
+    set_enable(0)
+    header(0x1920)
+    raw(30, tlast_at=29)
+    set_enable(1)
+    raw(3)
+    c.group([c.scene(length, targets=[(50, 20)])], azim=0x1921)
+    counters()
+
+    # overrun that reaches L without tlast, then three beats up to a tlast
+    first = overrun(0x1930)
+    raw(length)
+    raw(3, tlast_at=2)
+    model.stim_wait(first)
+    c.sweep(*c.scene(length, targets=[(35, 20)]), azim=0x1933)
+    counters()
+
+    # ENABLE clear at the header of a sweep that reaches L without tlast,
+    # set again, then two beats up to a tlast and a normal group
+    set_enable(0)
+    header(0x1940)
+    raw(length)
+    set_enable(1)
+    raw(2, tlast_at=1)
+    c.group([c.scene(length, targets=[(45, 20)])], azim=0x1941)
+    c.sync()
+    model.apb_wait(len(model.completed) - 1)
+    model.idle(8)
+    for addr in (regs.CNT_GROUPS, regs.CNT_SWEEPS, regs.CNT_PROTO, regs.CNT_LENGTH,
+                 regs.CNT_OVERRUN, regs.SUM_AZIM, regs.SUM_FLAGS, regs.IRQ_STATUS):
+        model.read(addr)
+    got = [(g.azim, g.flags) for g in model.completed]
+    assert got == [(0x1900, 0), (0x1901, 0), (0x1903, regs.FLAG_OVERRUN), (0x1921, 0),
+                   (0x1930, 0), (0x1931, 0), (0x1933, regs.FLAG_OVERRUN), (0x1941, 0)] or \
+        readings.RUN_ON_AFTER_DROP != "proto", got
+    return c
+
+
 CASES = {
     "smoke_ca": smoke_ca,
     "ca_family": ca_family,
@@ -1599,4 +1703,5 @@ CASES = {
     "recip_depths": recip_depths,
     "thr_saturation": thr_saturation,
     "commit_idle": commit_idle,
+    "dropped_tail": dropped_tail,
 }

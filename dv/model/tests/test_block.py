@@ -376,6 +376,32 @@ def test_discarded_group_with_overrun(monkeypatch, reading):
     b.verify()
 
 
+@pytest.mark.parametrize("reading", ["proto", "length"])
+def test_run_on_after_dropped_sweep(monkeypatch, reading):
+    monkeypatch.setattr(readings, "RUN_ON_AFTER_DROP", reading)
+    b = enabled_block()
+    for k in range(2):
+        b.trig_pulse()
+        send(b, 64, azim=k)
+    b.trig_pulse()
+    send(b, 64, azim=2, tlast=False)  # overrun, L samples without tlast
+    for k in range(3):
+        b.sample(5, 5, tlast=(k == 2))
+    b.stim_wait(0)
+    b.trig_pulse()
+    send(b, 64, azim=3)
+    flags = summary(b, 2)["flags"]
+    assert flags & regs.FLAG_OVERRUN
+    assert bool(flags & regs.FLAG_LONG) == (reading == "length")
+    b.barrier("end")
+    b.apb_wait(2)
+    b.read(regs.CNT_PROTO)
+    b.read(regs.CNT_LENGTH)
+    proto = 3 if reading == "proto" else 0
+    assert b.apb_lines[-2].split()[2] == "%08x" % proto
+    assert b.apb_lines[-1].split()[2] == "%08x" % (reading == "length")
+
+
 def test_bank_free_after_last_read():
     # the one-beat group takes the bank freed in the last slot of the sweep
     case = cases.two_ready(1)
