@@ -70,15 +70,17 @@ LAYPNR      := $(shell command -v laypnr)
 PNR_INPUTS  := $(PNR_CONFIG) $(wildcard syn/*.tcl) $(PK_SDC)
 EQ_LIBS     := $(IHP_SLOW_LIB) $(IHP_SRAM_SLOW)
 
-# The flow's own make must not see this make's command-line variables.
+# The flow's own make must not see this make's command-line variables. The
+# call changes folder, so run it in a subshell.
 # $(call pnr_flow,TOP,NETLIST,WORK)
 pnr_flow = mkdir -p $(3) && cd $(3) && env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL \
            make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) \
            PNR_TOP=$(1) PNR_NETLIST=$(abspath $(2)) OPENROAD_EXE=$(LAYPNR) \
            NUM_CORES=$(NPROC) WORK_HOME=$(abspath $(3)) >flow.log 2>&1 \
-           || { tail -n 20 $(3)/flow.log; echo "layout of $(1) failed, see $(3)/flow.log"; exit 1; }
+           || { tail -n 20 $(abspath $(3))/flow.log; echo "layout of $(1) failed, see $(3)/flow.log"; exit 1; }
 
-# eqcheck wants its inputs one folder below its working folder, without links.
+# eqcheck wants its inputs one folder below its working folder, without
+# links. The call changes folder, so run it in a subshell.
 # $(call eq_run,TOP,ROUTED,STAGES,EQDIR)
 eq_run = rm -rf $(4) && mkdir -p $(4)/in && cp $(2) $(4)/in/net.v && cp -r $(3) $(4)/in/stages \
          && gatesyn ref --top $(1) $(foreach l,$(EQ_LIBS),--lib $(l)) -D PK_USE_MACROS -I rtl/include \
@@ -99,11 +101,31 @@ comma := ,
 pnr: $(foreach u,$(PNR_UNITS),$(PNR_DIR)/$(u)/signoff.txt)
 	@cat $^
 
-$(PNR_DIR)/%/signoff.txt: $(UNIT_DIR)/%.summary $(PNR_INPUTS)
+# Each step leaves its own file, so a later step can be redone alone. The
+# stamps hold the wall time of their step in seconds.
+.PRECIOUS: $(PNR_DIR)/%/layout.stamp $(PNR_DIR)/%/layout.txt
+
+$(PNR_DIR)/%/layout.stamp: $(UNIT_DIR)/%.summary $(PNR_INPUTS)
 	@test -n "$(LAYPNR)" || { echo "router not found"; exit 1; }
 	@rm -f $@
-	@$(call pnr_flow,$*,$(UNIT_DIR)/$*.v,$(PNR_DIR)/$*)
-	@python3 $(TOOLS_DIR)/pnr_check.py $(PNR_DIR)/$*/logs/ihp-sg13g2/$*/base >$(PNR_DIR)/$*/layout.txt \
-	    || { cat $(PNR_DIR)/$*/layout.txt; exit 1; }
-	@$(call eq_run,$*,$(PNR_DIR)/$*/results/ihp-sg13g2/$*/base/6_final.v,$(UNIT_DIR)/$*.stages,$(abspath $(PNR_DIR)/$*/eq))
-	@{ cat $(PNR_DIR)/$*/layout.txt; echo "$* routed netlist equivalent to the RTL"; } >$@
+	@start=$$(date +%s); ( $(call pnr_flow,$*,$(UNIT_DIR)/$*.v,$(PNR_DIR)/$*) ) || exit 1; \
+	    echo "layout_s $$(( $$(date +%s) - start ))" >$@
+
+$(PNR_DIR)/%/layout.txt: $(PNR_DIR)/%/layout.stamp $(TOOLS_DIR)/corner_slack.tcl $(TOOLS_DIR)/pnr_check.py
+	@rm -f $@
+	@$(call corner_run,$(PNR_DIR)/$*/logs/ihp-sg13g2/$*/base,$(PNR_DIR)/$*/results/ihp-sg13g2/$*/base,$(PNR_DIR)/$*/corners.txt)
+	@python3 $(TOOLS_DIR)/pnr_check.py $(PNR_DIR)/$*/logs/ihp-sg13g2/$*/base $(PNR_DIR)/$*/corners.txt >$@.new \
+	    || { cat $@.new; exit 1; }
+	@mv $@.new $@
+
+$(PNR_DIR)/%/signoff.txt: $(PNR_DIR)/%/layout.txt
+	@rm -f $@
+	@start=$$(date +%s); ( $(call eq_run,$*,$(PNR_DIR)/$*/results/ihp-sg13g2/$*/base/6_final.v,$(UNIT_DIR)/$*.stages,$(abspath $(PNR_DIR)/$*/eq)) ) || exit 1; \
+	    echo "eqcheck_s $$(( $$(date +%s) - start ))" >$(PNR_DIR)/$*/eq.stamp
+	@{ cat $<; echo "$* routed netlist equivalent to the RTL, $$(cat $(PNR_DIR)/$*/layout.stamp) $$(cat $(PNR_DIR)/$*/eq.stamp)"; } >$@
+
+# laypnr times the routed design again at each corner of the flow.
+# $(call corner_run,LOGS,RESULTS,OUT)
+corner_run = CORNER_LOGS=$(abspath $(1)) CORNER_RESULTS=$(abspath $(2)) CORNER_OUT=$(abspath $(3)) \
+             $(LAYPNR) -exit $(TOOLS_DIR)/corner_slack.tcl >$(3:.txt=.log) 2>&1 \
+             || { tail -n 5 $(3:.txt=.log); echo "corner timing failed, see $(3:.txt=.log)"; exit 1; }

@@ -1,0 +1,63 @@
+# =============================================================================
+# corner_slack.tcl : laypnr setup and hold slack per corner
+# =============================================================================
+# Run as `laypnr -exit corner_slack.tcl` with CORNER_LOGS and CORNER_RESULTS
+# naming the flow's log and result folders of one layout, and CORNER_OUT the
+# file to write. The flow's final report gives only the worst slack over all
+# corners, so the routed design is timed again here one corner at a time.
+
+foreach name {CORNER_LOGS CORNER_RESULTS CORNER_OUT} {
+    if {![info exists ::env($name)]} {
+        puts stderr "corner_slack.tcl: $name not set"
+        exit 2
+    }
+}
+set logs    $::env(CORNER_LOGS)
+set results $::env(CORNER_RESULTS)
+
+# -----------------------------------------------------------------------------
+# Libraries as the flow's final report read them
+# -----------------------------------------------------------------------------
+set channel [open [file join $logs 6_report.log] r]
+set text [read $channel]
+close $channel
+
+set corners {}
+foreach {line corner lib} [regexp -all -inline -line {^read_liberty -corner (\S+) (\S+)$} $text] {
+    if {[lsearch -exact $corners $corner] < 0} {
+        lappend corners $corner
+    }
+    lappend libs($corner) $lib
+}
+if {[llength $corners] == 0} {
+    puts stderr "corner_slack.tcl: no corner libraries in $logs/6_report.log"
+    exit 1
+}
+
+define_corners {*}$corners
+foreach corner $corners {
+    foreach lib $libs($corner) {
+        read_liberty -corner $corner $lib
+    }
+}
+
+# -----------------------------------------------------------------------------
+# Routed design with its extracted parasitics
+# -----------------------------------------------------------------------------
+read_db  [file join $results 6_final.odb]
+read_sdc [file join $results 6_final.sdc]
+read_spef [file join $results 6_final.spef]
+
+set block [ord::get_db_block]
+set die   [$block getDieArea]
+set dbu   [$block getDbUnitsPerMicron]
+
+set channel [open $::env(CORNER_OUT) w]
+puts $channel [format "%-14s %.1f" die_width_um  [expr {[$die dx] / double($dbu)}]]
+puts $channel [format "%-14s %.1f" die_height_um [expr {[$die dy] / double($dbu)}]]
+foreach corner $corners {
+    puts $channel [format "%-14s %.3f" setup_$corner [worst_slack -max -corner $corner]]
+    puts $channel [format "%-14s %.3f" hold_$corner  [worst_slack -min -corner $corner]]
+}
+close $channel
+exit
