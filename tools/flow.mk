@@ -129,3 +129,23 @@ $(PNR_DIR)/%/signoff.txt: $(PNR_DIR)/%/layout.txt
 corner_run = CORNER_LOGS=$(abspath $(1)) CORNER_RESULTS=$(abspath $(2)) CORNER_OUT=$(abspath $(3)) \
              $(LAYPNR) -exit $(TOOLS_DIR)/corner_slack.tcl >$(3:.txt=.log) 2>&1 \
              || { tail -n 5 $(3:.txt=.log); echo "corner timing failed, see $(3:.txt=.log)"; exit 1; }
+
+# -----------------------------------------------------------------------------
+# Synthesized netlist in the simulator
+# -----------------------------------------------------------------------------
+# The full-size netlist runs one top-level case from X with the kit's cell
+# and SRAM models. The port checker fails the run when a control output is
+# unknown after reset.
+GATE_DIR  ?= $(BUILD_DIR)/gate
+GATE_CASE ?= smoke_ca
+GATE_SEED ?= 1
+PYTHON    ?= python3
+
+.PHONY: gate
+
+gate: $(SYNTH_SUMMARY)
+	@$(SIM_TOOL_CHECK) || { echo "simulator not found"; exit 1; }
+	@rm -rf $(GATE_DIR)/$(GATE_CASE) && mkdir -p $(GATE_DIR)
+	$(PYTHON) dv/model/gen_case.py $(GATE_CASE) $(GATE_DIR)/$(GATE_CASE) --seed $(GATE_SEED)
+	dv/tb/run_case.sh $(GATE_DIR)/gate_$(GATE_CASE).log \
+	    $(call gate_sim_run,-f dv/tb/tb_gate.f $(SYNTH_DIR)/$(SYNTH_TOP).v,tb,$(GATE_SEED),+case=$(GATE_DIR)/$(GATE_CASE) +seed=$(GATE_SEED) +test=case)

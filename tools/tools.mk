@@ -13,6 +13,11 @@ IHP_TECH_LEF    := $(IHP_REF)/sg13g2_stdcell/lef/sg13g2_tech.lef
 IHP_SRAM_SLOW   := $(IHP_REF)/sg13g2_sram/lib/RM_IHPSG13_1P_4096x16_c3_bm_bist_slow_1p08V_125C.lib \
                    $(IHP_REF)/sg13g2_sram/lib/RM_IHPSG13_1P_4096x8_c3_bm_bist_slow_1p08V_125C.lib
 IHP_SRAM_V      := $(IHP_REF)/sg13g2_sram/verilog
+IHP_CELL_V      := $(IHP_REF)/sg13g2_stdcell/verilog/sg13g2_stdcell.v \
+                   $(IHP_REF)/sg13g2_stdcell/verilog/sg13g2_udp.v
+IHP_SRAM_MODELS := $(IHP_SRAM_V)/RM_IHPSG13_1P_4096x16_c3_bm_bist.v \
+                   $(IHP_SRAM_V)/RM_IHPSG13_1P_4096x8_c3_bm_bist.v \
+                   $(IHP_SRAM_V)/RM_IHPSG13_1P_core_behavioral_bm_bist.v
 
 # -----------------------------------------------------------------------------
 # Simulator
@@ -23,6 +28,11 @@ sim_run = poppy sim --timescale 1ns/1ps $(1) --top $(2) --seed $(3) $(4)
 # $(call sim_run_random,SOURCES,TOP,SEED,PLUSARGS,MODULE)
 sim_run_random = poppy sim --timescale 1ns/1ps $(1) --top $(2) --seed $(3) \
                  --two-state=random:$(3) --two-state-module $(5) $(4)
+
+# A netlist runs without its cells' timing, on the functional SRAM models.
+# $(call gate_sim_run,SOURCES,TOP,SEED,PLUSARGS)
+gate_sim_run = $(call sim_run,$(1) -nospecify +define+FUNCTIONAL \
+               $(addprefix -v ,$(IHP_CELL_V) $(IHP_SRAM_MODELS)),$(2),$(3),$(4))
 
 SIM_TOOL_CHECK  := command -v poppy >/dev/null
 
