@@ -127,6 +127,16 @@ def mutate(lines, row):
     return lines
 
 
+def retired_ids():
+    if not os.path.exists(TABLE):
+        return []
+    ids = []
+    for line in open(TABLE):
+        if line.startswith("# Retired"):
+            ids += [int(word[1:].rstrip(".")) for word in line.split() if re.match(r"M\d+", word)]
+    return ids
+
+
 def read_table():
     if not os.path.exists(TABLE):
         return []
@@ -143,7 +153,7 @@ def draw(args):
     taken = {(row["file"], row["line"]) for row in rows}
     pools = candidates()
     new_rows = []
-    for kind in ("control", "data"):
+    for kind in args.kinds.split(","):
         pool = [c for c in pools[kind]
                 if tuple(c.split("\t")[1:3]) not in taken]
         seed_file = os.path.join(args.build, f"shuf_seed_{kind}")
@@ -151,13 +161,14 @@ def draw(args):
         with open(seed_file, "w") as handle:
             handle.write(f"papakura-{kind}-{args.seed}\n" * 4096)
         picked = subprocess.run(
-            ["shuf", "-n", str(args.count // 2), f"--random-source={seed_file}"],
+            ["shuf", "-n", str(args.count // len(args.kinds.split(","))),
+             f"--random-source={seed_file}"],
             input="\n".join(pool) + "\n", capture_output=True, text=True,
             check=True).stdout.split("\n")
         for entry in filter(None, picked):
             unit, path, number = entry.split("\t")
             old = open(path).read().split("\n")[int(number) - 1]
-            index = max([int(r["id"][1:]) for r in rows] + [0]) + len(new_rows)
+            index = max([int(r["id"][1:]) for r in rows] + retired_ids() + [0]) + len(new_rows)
             _, new = operator_for(old.split("//")[0].rstrip(), index)
             new_rows.append({
                 "id": f"M{index + 1:02d}", "unit": unit, "file": path,
@@ -304,6 +315,7 @@ def main():
     parser.add_argument("--build", default="build/mutants")
     parser.add_argument("--ids", default="")
     parser.add_argument("--units", default="")
+    parser.add_argument("--kinds", default="control,data")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     args = parser.parse_args()
     {"draw": draw, "run": run, "equiv": equiv}[args.action](args)
