@@ -24,8 +24,10 @@ case named beside it. Exclusions are kept, each with its reason, in
 ``dv/coverage/exclusions.txt``.
 
 The runs are the named cases, the three reset tests on ``reset_defaults``
-(``reset_input``, ``reset_detect`` and ``reset_sink``) and the random
-initial state runs (``smoke_ca_random`` and ``reset_defaults_random``).
+(``reset_input``, ``reset_detect`` and ``reset_sink``), the same-cycle test
+``same_cycle``, also on ``reset_defaults``, and the random initial state runs
+(``smoke_ca_random`` and ``reset_defaults_random``). A run that fails writes
+no coverage and fails the target.
 
 2 Detection
 ===========
@@ -280,28 +282,51 @@ c_sweep_done           quad_instances      Sweeps complete in four
 7 Results
 =========
 
-The figures below were measured by ``make coverage`` over all 23 runs, with
-the three exclusions applied. The whole target takes about two and a half
-minutes on eight cores, most of it in the two coverage builds.
+The figures below were measured by ``make coverage`` from a clean clone on
+eight cores, over all 32 runs: the 26 named cases, the three reset tests,
+``same_cycle``, ``smoke_ca_random`` and ``reset_defaults_random``. Every run
+passed. The whole target took 2 minutes 46 seconds, of which the case
+generation and the two coverage builds took about 1 minute 30 seconds and
+the runs and the report the rest.
 
-========  ===============  ================
-Unit      Lines            Branches
-========  ===============  ================
-cen       147/147 100.0%   48/48 100.0%
-common    35/35 100.0%     18/18 100.0%
-csr       294/295 99.7%    91/92 98.9%
-exc       103/103 100.0%   37/38 97.4%
-ing       272/274 99.3%    91/94 96.8%
-rank      290/290 100.0%   56/56 100.0%
-rpt       148/151 98.0%    37/40 92.5%
-thr       220/226 97.3%    70/70 100.0%
-win       397/397 100.0%   61/61 100.0%
-Total     1906/1918 99.4%  509/517 98.5%
-========  ===============  ================
+The line and branch figures per unit are given in the table below, with
+the two exclusions applied.
 
-Of the 90 cover points, 80 are hit. No case yet merges a summary
-(``c_sum_merge`` and ``c_irq_sum_lost``), and the eight ``same_cycle``
-points of Section 5.4 wait for that case, so the target fails. The
-saturating branches of the CA, GO, SO and ACCAD thresholds are reached only
-in the random initial state runs, from pipeline contents before the first
-sweep, and no case drives a threshold to saturation.
+========  ================  ================
+Unit      Lines             Branches
+========  ================  ================
+cen       147/147   100.0%  48/48    100.0%
+common    35/35     100.0%  18/18    100.0%
+csr       298/299    99.7%  92/92    100.0%
+exc       103/103   100.0%  38/38    100.0%
+ing       274/274   100.0%  94/94    100.0%
+rank      290/290   100.0%  56/56    100.0%
+rpt       151/151   100.0%  39/40     97.5%
+thr       226/226   100.0%  70/70    100.0%
+win       397/397   100.0%  61/61    100.0%
+Total     1921/1922  99.9%  516/517   99.8%
+========  ================  ================
+
+All 90 cover points are hit, each by every case named for it in Sections 2
+to 6. The counter and copy reads of Section 5.4 are sampled in their setup
+cycle, where the read samples its register.
+
+The exclusions are listed in the table below.
+
+=====================  ===========  ============================================
+File                   Lines        Reason
+=====================  ===========  ============================================
+rtl/win/pk_log2_tab.v  269 to 271   Default of the chord table case, whose
+                                    6-bit segment index selects one of the 64
+                                    listed entries
+rtl/win/pk_win.v       241, else    The prologue loads cells up to G+K-1 = 27,
+                                    below L_min = 64, so at full size a load
+                                    never passes the sweep end
+=====================  ===========  ============================================
+
+Two points are left unhit and are not excluded. The default arm of the
+commit state decode in ``pk_csr`` is reached only when the random initial
+state holds the unused state code before reset, which the fixed seed of the
+random runs did not draw. The branch that holds the lost-summary count at
+255 in ``pk_rpt`` needs 255 summaries merged into one, and no case drives
+that many.
