@@ -114,6 +114,23 @@ c_excised_twice        excision_paper      Wholly excised again in the first
                                            slot after the disabled one
 =====================  ==================  ===================================
 
+2.4 Sweep order and limits
+--------------------------
+
+The cases below check features that have no cover point of their own. Their
+decisions and records are checked against the model.
+
+=====================  =======================================================
+Case                   Feature
+=====================  =======================================================
+two_ready              Both banks ready when a sweep ends, one of them
+                       claimed after the last read of that sweep, and the
+                       groups detected in completion order
+recip_depths           Reciprocal entries 37 to 44, in CA at N = 40, 42 and
+                       44 and in ACCAD forward at depths 37 to 43
+thr_saturation         Thresholds of every mode saturated at 0xFFFF
+=====================  =======================================================
+
 3 Input and integration
 =======================
 
@@ -128,14 +145,24 @@ records and the counters by register reads, both against the model.
 Cover point            Case                Feature
 =====================  ==================  ===================================
 c_in_orphan            input_errors        Sample with no open sweep
+c_in_orphan            dropped_tail        Samples after a dropped sweep has
+                                           ended, before the next header
 c_in_no_trig           input_errors        Header with no trigger
 c_in_hdr_short         input_errors        Header while a sweep is open
 c_in_tlast_short       input_errors        tlast before the L-th sample
 c_in_long              input_errors        Samples past L before tlast
+c_in_long              long_last           Samples past L on the last sweep
+                                           of a group
 c_in_overrun           overrun             First header finds no free bank
+c_in_overrun           dropped_tail        Overrun sweep ended by tlast or
+                                           at its L-th sample
 c_in_disabled_hdr      input_errors        Header with ENABLE clear
+c_in_disabled_hdr      dropped_tail        Disabled sweep ended by tlast or
+                                           at its L-th sample
 c_in_disable_group     input_errors        ENABLE cleared with a group open
 c_in_disable_open      input_errors        ENABLE cleared with a sweep open
+c_in_disable_open      enable_midsweep     ENABLE cleared among sample beats
+                                           without gaps
 c_in_saturated         integ_m             Integrated power clipped
 =====================  ==================  ===================================
 
@@ -183,12 +210,14 @@ c_hold_sweep           registers           Sweep ends while HOLD is set
 
 Each cause of ``pslverr`` is covered alone, in the setup cycle of an access
 whose access cycle returns the error. The case expects ``pslverr`` on every
-access and checks that the refused write had no effect.
+access, checks that the refused write had no effect and that the refused
+read returned 0.
 
 =====================  ==================  ===================================
 Cover point            Case                Feature
 =====================  ==================  ===================================
 c_err_unmapped         config_steps        Unmapped address
+c_err_unmapped         apb_errors          Address not a multiple of four
 c_err_read_only        config_steps        Write to a read-only register
 c_err_strobe           config_steps        Write with pstrb other than 4'hF
 c_err_range            config_steps        Configuration out of range
@@ -207,11 +236,17 @@ expects that sweep to use, and the COMMIT flag in its summary.
 Cover point            Case                Feature
 =====================  ==================  ===================================
 c_commit_immediate     smoke_ca            Copy at once, detector idle
+c_commit_immediate     commit_idle         Untagged pending commit copied
+                                           when the detector drains
 c_commit_pending       midsweep_reprogram  Request becomes pending
 c_commit_tagged        midsweep_reprogram  Next group takes the tag
 c_commit_at_take       midsweep_reprogram  Copy at the tagged sweep start
 c_commit_tag_drop      input_errors        Tagged group discarded, tag
                                            passes on
+c_commit_tag_drop      commit_idle         Returned tag copied when the
+                                           detector drains, the discarded
+                                           group shown in STATUS by a read
+                                           set up in the next cycle
 =====================  ==================  ===================================
 
 5.3 Interrupts
@@ -237,8 +272,11 @@ c_irq_line             registers           ``irq`` asserted
 -----------------------
 
 Each row of the concurrent request table of the interface specification is
-covered in the cycle where the two requests meet. The outcome is checked by
-the register reads and records the model expects.
+covered in the cycle where the two requests meet. The ``same_cycle`` test
+(``+test=same_cycle`` on ``reset_defaults``) times every row on the block's
+own strobes and checks each outcome at the ports and registers. The other
+cases reach their rows in ordinary traffic, checked by the register reads and
+records the model expects.
 
 =====================  ==================  ===================================
 Cover point            Case                Feature
@@ -253,7 +291,10 @@ c_same_irq_clear       same_cycle          IRQ_STATUS clear and an event on
                                            the same bit
 c_same_enable_hdr      same_cycle          ENABLE write and a header
 c_same_trig_hdr        input_errors        Trigger and header acceptance
+c_same_trig_hdr        same_cycle          Trigger and header acceptance
 c_same_sum_first       sink_stall          Summary and a later detection
+                                           both waiting
+c_same_sum_first       same_cycle          Summary and a later detection
                                            both waiting
 =====================  ==================  ===================================
 
