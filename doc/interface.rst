@@ -148,7 +148,10 @@ CTRL.ENABLE cleared while a group is open      The group is discarded and its ba
 Integrated power clipped at 2^36 - 1           SATURATED flag
 =============================================  ===========================================================
 
-While ENABLE is clear every beat is accepted and dropped without counting,
+A dropped sweep (overrun or disabled) ends like any other sweep, at its L-th
+sample, at a sample with ``tlast`` or at the next header, and a sample after
+that end has no open sweep. While ENABLE is clear every beat is accepted and
+dropped without counting,
 including the end of a run of samples past L. A dropped sweep (overrun or
 disabled) still consumes a trigger. A discarded group takes its flags with
 it, OVERRUN and a passed-on LONG included, while a commit tag passes to the
