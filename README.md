@@ -48,19 +48,29 @@ for a few configurations.
 
 ## Measured results
 
-Each figure below names the make target that measured it.
+Each figure below names the make target that measured it. The targets are
+the requirements' figures.
 
 | Item | Target | Result | Make target |
 |---|---|---|---|
 | Sweep of 4,096 cells at N = 48, G = 4, completing beat to last decision | 33,000 cycles | 32,850 cycles | `make timing` |
-| Completing beat to first decision, every case | constant | 90 cycles | `make timing` |
+| Completing beat to first decision, every timed case | constant | 90 cycles | `make timing` |
 | Decision spacing | 8 cycles | 8 cycles | `make timing` |
-| Log2 converter error against double precision | 0.002 log2 | 0.00055 log2 | `make test-log2` |
+| Log2 converter error against double precision | 0.002 log2 units | 0.00055 | `make test-log2` |
 | Pfa, 32 censoring points, full row | 0.7e-3 to 1.4e-3 | 0.857e-3 to 1.126e-3 | `make stats` |
-| False censoring, 32 censoring points | 0.6e-2 to 1.6e-2 | 0.791e-2 to 1.153e-2 | `make stats` |
+| False censoring, 32 censoring points, full row | 0.6e-2 to 1.6e-2 | 0.791e-2 to 1.153e-2 | `make stats` |
 | OS in Gaussian noise against the closed form | within 3 standard errors | +0.49 and -1.21 | `make stats` |
-| Line and branch coverage of the RTL | 90% | 99.4% and 98.5% | `make coverage` |
-| Synthesis at the slow corner, 12.5 ns | no negative slack | +0.31 ns, 159,771 cells | `make synth` |
+| Line and branch coverage of the RTL, 32 runs | 90% | 99.9% and 99.8% | `make coverage` |
+| Test-plan cover points | all hit | 90 of 90 | `make coverage` |
+| Mutant table, 30 deliberate test bugs | all killed, at most 2 waived | 25 killed, 4 proved equivalent, 1 waived | `make mutants`, `make mutants-equiv` |
+| Synthesis, slow corner, 12.5 ns | no negative slack | +0.078 ns, 159,028 cells | `make synth` |
+| Layout of each unit, slow and fast corners | routed, no DRC, no negative slack | all eight units met, least setup slack +0.916 ns, least hold slack +0.142 ns | `make pnr` |
+| Synthesized netlist on `smoke_ca` from X | passes | passes | `make gate` |
+
+The formal proofs of `make formal` run at N = 8 on a 32-cell buffer. The
+sorter order and contents, the sequencer schedule and the slot-to-decision
+pipeline are proved for every sweep by induction. The ingest, report FIFO
+and summary queue proofs are bounded at depths of 17 to 40 cycles.
 
 ## Documents
 
@@ -90,6 +100,17 @@ testbench is SystemVerilog in dv/tb/ with bound checkers in dv/checkers/.
 
 ## Known issues
 
+The list below holds every missed target, unmet check, weakness and test
+that does not pass, each with its reason.
+
 | Issue | Reason |
 |---|---|
-| Excision false alarms at a 5 dB clutter edge peak at 2.8e-2 (K = 4, M = 8) against 5.4e-3 for GO | Measured on the model by `dv/model/edge_far.py`. Partial excision of the clutter cells before a whole subwindow is excised is the likely cause, which has not been shown. |
+| Excision false alarms at a 5 dB clutter edge peak at 2.8e-2 (K = 4, M = 8) and 1.7e-2 (K = 10, M = 16), against 5.4e-3 and 3.0e-3 for GO | Measured on the model with `dv/model/edge_far.py`, not yet on the RTL. The paper's processor takes the log of each pulse before integration, and this block integrates power first, so the paper's edge behaviour does not carry over. The cause in the block has not been shown. |
+| The layout is done unit by unit, never for the whole block | The block has about 159,000 cells, and the requirements allow unit-by-unit layout past 40,000 cells. The kit's own DRC and LVS decks were not run on the unit layouts. |
+| The equivalence check of five routed units (pk_ing, pk_win, pk_cen, pk_rpt, pk_csr) treats unknown values in the reference as free | Their reference netlists hold an unknown value, which makes the check weaker than a strict proof there. |
+| The layout times with the flow platform's copy of the cell library, one revision older than the kit's copy used by synthesis | Every unit was re-timed by hand with the kit's files, with all slacks positive (least +0.348 ns setup, +0.119 ns hold), outside any make target. |
+| The ingest, report FIFO and summary queue proofs are bounded | At depths of 24, 18 and 17 cycles they do not reach a full FIFO, the release of a merged summary or a long sweep. Simulation covers those cases. |
+| Mutant row M14 is waived | Its write can only land in a freed bank before a later claim resets the bank's mark, so no read sees it. No proof was made. |
+| Two coverage items are not reached | The default arm of the commit state case is reached only from a random initial state, and the lost-summary count saturating at 255 needs 255 merged summaries. |
+| The statistical acceptance accepts on the full row only | The edge rows get too few cells per point (5,712 and 8,160) to accept on, and their figures are reported by `make stats` without a pass band. |
+| Statistics, synthesis, layout and the gate-level run are outside `make check` | Their run time. They were run on the current design as listed above. |
