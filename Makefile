@@ -23,7 +23,7 @@ include dv/coverage/coverage.mk
 include dv/stats/stats.mk
 
 .PHONY: check lint lint-verilator lint-slang test test-model elab mutants \
-        mutants-draw mutants-equiv clean
+        mutants-draw mutants-equiv edge-far clean
 
 # -----------------------------------------------------------------------------
 # Everything CI runs
@@ -61,6 +61,25 @@ test: test-model test-log2 test-rank test-cen test-top timing
 
 test-model:
 	$(PYTHON) -m pytest -q dv/model/tests
+
+# -----------------------------------------------------------------------------
+# False alarms cell by cell across the paper's clutter edge, EXC and GO
+# -----------------------------------------------------------------------------
+EDGE_FAR_SWEEPS ?= 400
+EDGE_FAR_OUT    := $(BUILD_DIR)/edge_far
+
+edge-far: $(TB_OUT)/vl1/Vtb
+	@mkdir -p $(EDGE_FAR_OUT)
+	@for point in k4m8 k10m16; do \
+	    $(PYTHON) dv/model/edge_far.py case --point $$point --sweeps $(EDGE_FAR_SWEEPS) \
+	        --out $(EDGE_FAR_OUT)/$$point >/dev/null || exit 1; \
+	    $(TB_DIR)/run_case.sh $(EDGE_FAR_OUT)/$$point.log $(TB_OUT)/vl1/Vtb \
+	        +case=$(EDGE_FAR_OUT)/$$point +seed=1 +test=case \
+	        +declog=$(EDGE_FAR_OUT)/$$point.dec || exit 1; \
+	    $(PYTHON) dv/model/edge_far.py log --point $$point --log $(EDGE_FAR_OUT)/$$point.dec \
+	        --plan $(EDGE_FAR_OUT)/$$point/edge_far.txt > $(EDGE_FAR_OUT)/$$point.txt || exit 1; \
+	    echo "edge-far $$point: $$(grep '^# ' $(EDGE_FAR_OUT)/$$point.txt | tr '\n' ' ')"; \
+	done
 
 # -----------------------------------------------------------------------------
 # Mutants: deliberate one-line faults on copies of rtl/

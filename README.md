@@ -105,7 +105,7 @@ that does not pass, each with its reason.
 
 | Issue | Reason |
 |---|---|
-| Excision false alarms at a 5 dB clutter edge peak at 2.8e-2 (K = 4, M = 8) and 1.7e-2 (K = 10, M = 16), against 5.4e-3 and 3.0e-3 for GO | Measured on the model with `dv/model/edge_far.py`, not yet on the RTL. The paper's processor takes the log of each pulse before integration, and this block integrates power first, so the paper's edge behaviour does not carry over. The cause in the block has not been shown. |
+| Excision false alarms at the paper's 5 dB clutter edge peak at 2.0e-2 at the edge cell for K = 4, M = 8, against 7.5e-3 for GO, with about 8e-4 in the clear on both sides | Measured on the RTL over 400 sweeps per point by `make edge-far` (at K = 10, M = 16 both peak at 7.5e-3, within the noise of 400 sweeps). The model over 40,000 sweeps gives 2.8e-2 against 5.4e-3 for K = 4. The paper's processor takes the log of each pulse before integration and this block integrates power first, so the paper's edge behaviour does not carry over. The cause in the block has not been shown. |
 | The layout is done unit by unit, never for the whole block | The block has about 159,000 cells, and the requirements allow unit-by-unit layout past 40,000 cells. The kit's own DRC and LVS decks were not run on the unit layouts. |
 | The equivalence check of five routed units (pk_ing, pk_win, pk_cen, pk_rpt, pk_csr) treats unknown values in the reference as free | Their reference netlists hold an unknown value, which makes the check weaker than a strict proof there. |
 | The layout times with the flow platform's copy of the cell library, one revision older than the kit's copy used by synthesis | Every unit was re-timed by hand with the kit's files, with all slacks positive (least +0.348 ns setup, +0.119 ns hold), outside any make target. |
