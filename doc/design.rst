@@ -57,6 +57,27 @@ slot's update beat to ``pk_rank`` carries the two inserts, the two removal
 flags (lagging r+G for r >= 1, leading r-G-K-1) and the CUT fields, and has
 ``win_upd_slot`` set. Its cycle within the slot is fixed.
 
+The cycle of each step of cell r, counted from the ``win_take`` cycle, is
+given in the table below. Every figure holds for every N, G, mode and depth.
+
+==============================================  ==============
+Step                                            Cycle
+==============================================  ==============
+Clear beat to ``pk_rank``                       9
+Prologue loads of lagging cells G+1 .. G+K-1    10 .. K+8
+Bank read of the CUT r                          32 + 8r
+Slot update beat (``win_upd_slot``)             41 + 8r
+First walk beat (``rank_walk_first``)           47 + 8r
+Depth from ``pk_cen`` (``cen_valid``)           63 + 8r
+Excision threshold (``exc_valid``)              54 + 8r
+Decision from ``pk_thr`` (``thr_dec_valid``)    84 + 8r
+Decision port (``dec_valid``)                   85 + 8r
+==============================================  ==============
+
+The decision latency D, from the CUT's bank read to ``dec_valid``, is
+therefore 53 cycles, and the last decision of a sweep of L cells appears
+77 + 8L cycles after ``win_take``.
+
 3 Unit interfaces
 =================
 
