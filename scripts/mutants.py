@@ -244,68 +244,39 @@ def run(args):
 
 
 def equiv(args):
-    """Prove a surviving row equivalent to the design at its module's ports."""
+    """Prove surviving rows equivalent with the miter harness of their module.
+
+    A module is equal to its mutant only under the stream it is given, so the
+    harness holds that stream's assumptions, as a mutation-coverage miter does.
+    """
     rows = [row for row in read_table() if row["id"] in args.ids.split(",")]
     root = os.getcwd()
-    sources = [line.strip() for line in open("rtl/pk_cfar.f")
-               if line.strip().endswith(".v")]
     failed = 0
     for row in rows:
         work = os.path.abspath(os.path.join(args.build, "equiv", row["id"]))
         shutil.rmtree(work, ignore_errors=True)
         os.makedirs(work)
-        lines = mutate(open(row["file"]).read().split("\n"), row)
-        if lines is None:
-            print(f"{row['id']} line gone", flush=True)
-            failed += 1
-            continue
-        gate = os.path.join(work, "gate.v")
-        open(gate, "w").write("\n".join(lines))
         top = os.path.splitext(os.path.basename(row["file"]))[0]
-        named = re.search(r"eqy on (\w+)", row["waiver"])
-        if named:
-            top = named.group(1)
         miter = os.path.join(root, "dv", "mutants", "equiv",
                              top.replace("pk_", "", 1) + "_miter.sby")
-        if os.path.exists(miter):
-            # the module is equal only under the stream it is given, so a
-            # miter harness with that stream's assumptions decides it
-            text = open(gate).read().replace(f"module {top} ", f"module {top}_gate ", 1)
-            open(os.path.join(work, f"{top}_gate.v"), "w").write(text)
-            job = os.path.join(work, "job.sby")
-            open(job, "w").write(open(miter).read().replace(
-                f"\n{top}_gate.v", f"\n{work}/{top}_gate.v"))
-            result = subprocess.run(["sby", "-f", "-d", os.path.join(work, "run"), job],
-                                    cwd=root, stdout=open(os.path.join(work, "sby.log"), "w"),
-                                    stderr=subprocess.STDOUT)
-            status = "equivalent" if result.returncode == 0 else "not proved"
-            failed += result.returncode != 0
-            print(f"{row['id']} {top} {status} (miter)", flush=True)
+        lines = mutate(open(row["file"]).read().split("\n"), row)
+        if lines is None or not os.path.exists(miter):
+            print(f"{row['id']} {top} not proved: line gone or no miter harness", flush=True)
+            failed += 1
             continue
-        include = os.path.join(root, "rtl", "include")
-        gold_files = " ".join(os.path.join(root, f) for f in sources)
-        gate_files = " ".join(gate if f == row["file"] else os.path.join(root, f)
-                              for f in sources)
-        job = os.path.join(work, "job.eqy")
-        with open(job, "w") as handle:
-            for side, files in (("gold", gold_files), ("gate", gate_files)):
-                handle.write(f"[{side}]\nread_verilog -I{include} {files}\n"
-                             f"prep -flatten -top {top}\nasync2sync\n\n")
-            # the mutated signal itself differs, so only the ports are matched
-            target = re.match(r"\s*(?:assign\s+|default:\s*)?(\w+)", row["old"])
-            if target:
-                handle.write(f"[match {top}]\ngold-nomatch {target.group(1)}\n"
-                             f"gate-nomatch {target.group(1)}\n\n")
-            handle.write("[strategy simple]\nuse sat\ndepth 5\n")
-        result = subprocess.run(["eqy", "-f", "job.eqy"], cwd=work,
-                                stdout=open(os.path.join(work, "eqy.log"), "w"),
+        text = "\n".join(lines).replace(f"module {top} ", f"module {top}_gate ", 1)
+        open(os.path.join(work, f"{top}_gate.v"), "w").write(text)
+        job = os.path.join(work, "job.sby")
+        open(job, "w").write(open(miter).read().replace(
+            f"\n{top}_gate.v", f"\n{work}/{top}_gate.v"))
+        result = subprocess.run(["sby", "-f", "-d", os.path.join(work, "run"), job],
+                                cwd=root, stdout=open(os.path.join(work, "sby.log"), "w"),
                                 stderr=subprocess.STDOUT)
         status = "equivalent" if result.returncode == 0 else "not proved"
         failed += result.returncode != 0
         print(f"{row['id']} {top} {status}", flush=True)
     if failed or not rows:
         sys.exit(1)
-
 
 def main():
     parser = argparse.ArgumentParser()

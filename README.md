@@ -62,7 +62,7 @@ the requirements' figures.
 | OS in Gaussian noise against the closed form | within 3 standard errors | +0.49 and -1.21 | `make stats` |
 | Line and branch coverage of the RTL, 32 runs | 90% | 99.9% and 99.8% | `make coverage` |
 | Test-plan cover points | all hit | 90 of 90 | `make coverage` |
-| Mutant table, 30 deliberate test bugs | all killed, at most 2 waived | 25 killed, 4 proved equivalent, 1 waived | `make mutants`, `make mutants-equiv` |
+| Mutant table, 30 deliberate test bugs | all killed, at most 2 waived | 26 killed, 2 proved equivalent, 2 waived | `make mutants`, `make mutants-equiv` |
 | Synthesis, slow corner, 12.5 ns | no negative slack | +0.078 ns, 159,028 cells | `make synth` |
 | Layout of each unit, slow and fast corners | routed, no DRC, no negative slack | all eight units met, least setup slack +0.916 ns, least hold slack +0.142 ns | `make pnr` |
 | Synthesized netlist on `smoke_ca` from X | passes | passes | `make gate` |
@@ -110,7 +110,7 @@ that does not pass, each with its reason.
 | The equivalence check of five routed units (pk_ing, pk_win, pk_cen, pk_rpt, pk_csr) treats unknown values in the reference as free | Their reference netlists hold an unknown value, which makes the check weaker than a strict proof there. |
 | The layout times with the flow platform's copy of the cell library, one revision older than the kit's copy used by synthesis | Every unit was re-timed by hand with the kit's files, with all slacks positive (least +0.348 ns setup, +0.119 ns hold), outside any make target. |
 | The ingest, report FIFO and summary queue proofs are bounded | At depths of 24, 18 and 17 cycles they do not reach a full FIFO, the release of a merged summary or a long sweep. Simulation covers those cases. |
-| Mutant row M14 is waived | Its write can only land in a freed bank before a later claim resets the bank's mark, so no read sees it. No proof was made. |
+| Mutant rows M25 and M29 are waived | Both change read data only for unmapped addresses, which the address decode forces to 0, so no test can see them. An equivalence run on the register unit could not decide the masked read path. |
 | Two coverage items are not reached | The default arm of the commit state case is reached only from a random initial state, and the lost-summary count saturating at 255 needs 255 merged summaries. |
 | The statistical acceptance accepts on the full row only | The edge rows get too few cells per point (5,712 and 8,160) to accept on, and their figures are reported by `make stats` without a pass band. |
 | Statistics, synthesis, layout and the gate-level run are outside `make check` | Their run time. They were run on the current design as listed above. |
