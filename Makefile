@@ -28,8 +28,10 @@ include dv/stats/stats.mk
 # -----------------------------------------------------------------------------
 # Everything CI runs
 # -----------------------------------------------------------------------------
-check: lint elab test coverage formal mutants
-	@echo "check: all targets passed"
+CHECK_TARGETS := lint elab test coverage formal mutants
+
+check: $(CHECK_TARGETS)
+	@echo "check: $(words $(CHECK_TARGETS)) passed, 0 failed"
 
 # -----------------------------------------------------------------------------
 # Lint, on the full-size and the reduced build
