@@ -90,10 +90,13 @@ and summary queue proofs are bounded at depths of 17 to 40 cycles.
 The test command is `make check`. It runs lint (Verilator and slang on the
 full-size and the reduced build), the elaboration check, the model, unit and
 top-level tests with the timing measurement, coverage, the formal proofs and
-the mutant table. `.ci/run` installs what these need and calls it. The
-statistical acceptance (`make stats`), synthesis (`make synth`) and layout
-(`make pnr`) run outside `make check` because of their run time. Commands
-of the team tools are kept in tools/.
+the mutant table. `.ci/run` installs what these need and calls it, and a
+full run on a clean clone took 55 minutes on 8 cores. The statistical
+acceptance (`make stats`, about 15 minutes), synthesis (`make synth`),
+layout (`make pnr`), the gate-level run (`make gate`), the edge false-alarm
+measurement (`make edge-far`) and the mutant equivalence proofs
+(`make mutants-equiv`) run outside `make check` because of their run time.
+Commands of the team tools are kept in tools/.
 
 The reference model is Python with NumPy and SciPy in dv/model/, and the
 testbench is SystemVerilog in dv/tb/ with bound checkers in dv/checkers/.
