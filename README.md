@@ -92,7 +92,7 @@ full-size and the reduced build), the elaboration check, the model, unit and
 top-level tests with the timing measurement, coverage, the formal proofs and
 the mutant table. `.ci/run` installs what these need and calls it, and a
 full run on a clean clone took 55 minutes on 8 cores. The statistical
-acceptance (`make stats`, about 15 minutes), synthesis (`make synth`),
+acceptance (`make stats`, 5 minutes on 8 cores), synthesis (`make synth`),
 layout (`make pnr`), the gate-level run (`make gate`), the edge false-alarm
 measurement (`make edge-far`) and the mutant equivalence proofs
 (`make mutants-equiv`) run outside `make check` because of their run time.
