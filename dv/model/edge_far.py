@@ -11,15 +11,17 @@ import numpy as np
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from pkmodel import arith, regs, stimulus  # noqa: E402
+from pkmodel.arith import mean  # noqa: E402
 from pkmodel.batch import detect_batch  # noqa: E402
 from pkmodel.case import NOISE, Case  # noqa: E402
 from pkmodel.cases import PAPER_CNR_DB, PAPER_POINTS  # noqa: E402
-from pkmodel.detector import DetectorSet  # noqa: E402
+from pkmodel.detector import DetectorSet, detect_sweep  # noqa: E402
 
 MODES = (("EXC", regs.EXC), ("GO", regs.GO))
 CHUNK = 2000
 SEED_CALIBRATE = 11
 SEED_MEASURE = 12
+TRACE_SPAN = range(-6, 4)
 
 
 # -----------------------------------------------------------------------------
@@ -160,6 +162,59 @@ def report(point, rates, out=sys.stdout):
 
 
 # -----------------------------------------------------------------------------
+# Excision state at the edge cell
+# -----------------------------------------------------------------------------
+def trace_edge(point, sweeps, seed, cnr_db, out=sys.stdout):
+    """Edge-cell hits by excision state, then the first failing sweep cell by cell.
+
+    The levels are those of `model` with the same seed and sweep count.
+    """
+    edge = edge_cell(point)
+    dset = detector_set(point, regs.EXC)
+    rng = np.random.default_rng(seed)
+    tally = {}
+    failing = None
+    done = 0
+    while done < sweeps:
+        count = min(CHUNK, sweeps - done)
+        for row in group_levels(*pulses(rng, count, point, edge, cnr_db)):
+            cells = [int(v) for v in row]
+            trace = []
+            decisions = detect_sweep(cells, dset, trace)
+            disabled, _, _, counts, _, _ = trace[edge]
+            key = (not disabled, counts[1])
+            entry = tally.setdefault(key, [0, 0])
+            entry[0] += 1
+            entry[1] += decisions[edge][0]
+            if decisions[edge][0] and failing is None:
+                failing = (done, trace, decisions)
+            done += 1
+
+    out.write("# %s: K %d, M %d, C0 code %d, gamma_D code %d, edge at cell %d, %d sweeps\n"
+              % (point.name, point.k, point.m, point.c0, point.gam[0], edge, sweeps))
+    out.write("# excision  lag_kept  sweeps    hits       pfa\n")
+    for (enabled, kept), (total, hits) in sorted(tally.items()):
+        out.write("  %-9s %8d %7d %7d %9.3e\n" % (("off", "on")[enabled], kept, total, hits,
+                                                 hits / total))
+    total_hits = sum(h for _, h in tally.values())
+    out.write("# all  %d hits, pfa %.3e\n" % (total_hits, total_hits / sweeps))
+    if failing is None:
+        return
+    index, trace, decisions = failing
+    out.write("# sweep %d, cell by cell\n" % index)
+    out.write("# offset  excision  lead_kept  lag_kept  v_lead  v_lag    v_g    b_e"
+              "      t     x0  hit\n")
+    for offset in TRACE_SPAN:
+        disabled, wholly, bound, counts, sums, value = trace[edge + offset]
+        means = ["%6d" % mean(s, c) if c else "     -" for s, c in zip(sums, counts)]
+        hit, x0, thr, _ = decisions[edge + offset]
+        out.write("  %6d  %-8s  %9d  %8d  %s  %s  %5d  %5s  %5d  %5d  %3d%s\n"
+                  % (offset, ("on", "off")[disabled], counts[0], counts[1], means[0], means[1],
+                     value, "-" if disabled else "%5d" % bound, thr, x0, hit,
+                     "  held" if wholly else ""))
+
+
+# -----------------------------------------------------------------------------
 # Testbench case
 # -----------------------------------------------------------------------------
 def write_case(point, sweeps, seed, cnr_db, outdir):
@@ -189,7 +244,7 @@ def write_case(point, sweeps, seed, cnr_db, outdir):
 # -----------------------------------------------------------------------------
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("action", choices=("model", "calibrate", "case", "log"))
+    parser.add_argument("action", choices=("model", "calibrate", "case", "log", "trace"))
     parser.add_argument("--point", choices=sorted(PAPER_POINTS), default="k4m8")
     parser.add_argument("--sweeps", type=int, default=20000)
     parser.add_argument("--seed", type=int, default=None)
@@ -214,6 +269,10 @@ def main():
             parser.error("case needs --out")
         seed = SEED_MEASURE if args.seed is None else args.seed
         write_case(point, args.sweeps, seed, args.cnr, args.out)
+        return 0
+    if args.action == "trace":
+        seed = SEED_MEASURE if args.seed is None else args.seed
+        trace_edge(point, args.sweeps, seed, args.cnr)
         return 0
     if args.action == "log":
         if not args.log or not args.plan:

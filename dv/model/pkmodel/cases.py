@@ -718,7 +718,7 @@ def excised_cells(point, targets):
     dset = DetectorSet(shadow)
     trace = []
     detect_sweep([int(v) for v in levels(point.m * (i * i + q * q))], dset, trace)
-    return {r for r, (_, wholly) in enumerate(trace) if wholly}
+    return {r for r, entry in enumerate(trace) if entry[1]}
 
 
 def excision_corners(point):

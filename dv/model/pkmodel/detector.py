@@ -53,8 +53,9 @@ def censor_depth(ranked, prefix1, prefix2, n, p_e, dset, edge):
 def detect_sweep(cell_levels, dset, trace=None):
     """Return (hit, level, threshold, depth) for every cell of one sweep.
 
-    In excision mode a given trace list receives (disabled, wholly excised)
-    for every cell.
+    In excision mode a given trace list receives, for every cell, the tuple
+    (disabled, wholly excised, B, kept counts, kept sums, V after the cell),
+    with one count and sum per in-use subwindow, leading first.
     """
     length = len(cell_levels)
     half = dset.n // 2
@@ -111,14 +112,16 @@ def detect_sweep(cell_levels, dset, trace=None):
                     cells = list(w) if exc_disabled else [x for x in w if x <= bound]
                     kept.append(cells)
             depth = sum(len(c) for c in kept)
-            if trace is not None:
-                trace.append((exc_disabled, any(len(c) == 0 for c in kept)))
-            if any(len(c) == 0 for c in kept):
+            wholly = any(len(c) == 0 for c in kept)
+            entry = (exc_disabled, wholly, bound, [len(c) for c in kept], [sum(c) for c in kept])
+            if wholly:
                 exc_disabled = True
             else:
                 exc_value = max(mean(sum(c), len(c)) for c in kept)
                 exc_thr = sat(exc_value + dset.scalar(regs.EXC_GAM_FULL, edge))
                 exc_disabled = False
+            if trace is not None:
+                trace.append(entry + (exc_value,))
             thr = exc_thr
         else:
             raise ValueError("mode %d" % mode)

@@ -1,6 +1,7 @@
 # =============================================================================
 # test_edge_far.py : edge false-alarm script, case and log paths
 # =============================================================================
+import io
 import os
 import sys
 
@@ -27,3 +28,16 @@ def test_case_log_counts(tmp_path):
     for name in hits:
         assert rates[name][1] == 2
         assert rates[name][0].sum() == hits[name]
+
+
+def test_trace_matches_model():
+    point = PAPER_POINTS["k4m8"]
+    text = io.StringIO()
+    edge_far.trace_edge(point, 300, 7, edge_far.PAPER_CNR_DB, text)
+    lines = text.getvalue().splitlines()
+    rates = edge_far.rates_from_model(point, 300, 7, edge_far.PAPER_CNR_DB)
+    total = [line for line in lines if line.startswith("# all")][0]
+    assert int(total.split()[2]) == rates["EXC"][0][edge_far.edge_cell(point)]
+    tallied = sum(int(line.split()[2]) for line in lines if line.startswith("  ") and
+                  line.split()[0] in ("on", "off"))
+    assert tallied == 300
