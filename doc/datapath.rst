@@ -150,3 +150,71 @@ C0 = 2.25 at M = 8 and 797 for C0 = 3.00 at M = 16. Because the paper sums
 logs and the block takes the log of summed power, the two excise at the same
 ratio only on average, and the paper's detection figures are not expected
 to carry over exactly.
+
+7.1 Clutter edge
+----------------
+
+As the CUT approaches a rising clutter edge, clutter cells enter the lagging
+subwindow first. B follows V, which is still the mean of clear cells, so the
+clutter cells above B are excised and T stays set by clear cells. For the CUT
+just before the edge the lagging subwindow holds only clutter. When all of its
+cells lie above B, it is wholly excised, T is held and excision is disabled
+for the first clutter CUT. That CUT then takes the plain greater mean, which
+is the clutter mean.
+
+The rules disable excision only after a wholly excised subwindow. When one or
+more clutter cells of that lagging subwindow lie at or below B, the subwindow
+is only partly excised and excision stays enabled at the first clutter CUT.
+Its lagging subwindow then keeps only the clutter cells below B, whose mean
+lies near the clear level. T is therefore set from clear-side levels while
+the CUT itself is a clutter cell, and the false-alarm rate rises at the edge
+cell and the few cells after it. This lasts until a wholly excised subwindow
+disables excision or the kept cells lift V to the clutter level.
+
+The table below gives the model's figures at the first clutter cell for the
+paper's 5 dB edge at both design points (C0 codes 1196 and 797, gamma_D codes
+1446 and 1027). They come from ``dv/model/edge_far.py trace`` with
+``--point k4m8 --sweeps 40000`` and ``--point k10m16 --sweeps 20000``, which
+use the same sweeps as the ``model`` action of the script. The GO rates come
+from that ``model`` action.
+
+==========================================  ==============  ===============
+Item                                        K = 4, M = 8    K = 10, M = 16
+==========================================  ==============  ===============
+Sweeps                                      40,000          20,000
+Sweeps with excision disabled at the CUT    21,917          18,581
+False-alarm rate, excision disabled         2.1e-3          1.8e-3
+Sweeps with excision enabled at the CUT     18,083          1,419
+False-alarm rate, excision enabled          6.0e-2          2.2e-1
+False-alarm rate, one lagging cell kept     4.2e-1          7.5e-1
+False-alarm rate, all sweeps                2.8e-2          1.7e-2
+False-alarm rate of GO, all sweeps          5.4e-3          2.4e-3
+==========================================  ==============  ===============
+
+The sweeps with excision enabled at the edge cell give 1,077 of its 1,124
+false alarms at K = 4 and 310 of 343 at K = 10. The table below follows
+sweep 0 of the K = 4 run, whose edge cell (48) falsely alarms. Clutter cell
+50 has level 24296, close to the clear mean. It stays below B and is the only
+lagging cell kept for CUTs 47 to 49, so V and T keep clear-side values while
+the clutter CUTs 48 and 49 exceed T. CUT 50 finds its lagging subwindow
+wholly excised and holds T, and CUT 51 takes the plain greater mean.
+
+======  =========  ======  ======  ======  ======  ======  ======  ======  ===
+Offset  Excision   Kept    Mean    Mean    V       B       T       X0      Hit
+                   lead,   lead    lag
+                   lag
+======  =========  ======  ======  ======  ======  ======  ======  ======  ===
+-2      enabled    4, 2    24363   24405   24405   25735   25851   23626   0
+-1      enabled    4, 1    24289   24296   24296   25601   25742   24514   0
+0       enabled    4, 1    24268   24296   24296   25492   25742   26736   1
+1       enabled    3, 1    23935   24296   24296   25492   25742   26812   1
+2       enabled    2, 0    24070   none    24296   25492   25742   24296   0
+3       disabled   4, 4    25590   26653   26653   none    28099   27198   0
+======  =========  ======  ======  ======  ======  ======  ======  ======  ===
+
+The model follows the rules of section 7, and ``make edge-far`` checks
+every RTL decision against the model. The raised rate at the edge is
+therefore what the specified algorithm does, not a departure from it. The
+paper (Adaptive CFAR Processor For Nonhomogeneous Environments, section VII)
+expects the clutter subwindow to be wholly excised at the edge with a high
+probability, which at K = 4, M = 8 holds for 55% of the sweeps.
