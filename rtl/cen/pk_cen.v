@@ -242,6 +242,7 @@ module pk_cen #(
 
   reg              cen_dflt_hit;
   reg [DFLT_W-1:0] cen_dflt_in;
+  reg [DFLT_W-1:0] cen_dflt_nx;
   reg [DFLT_W-1:0] cen_dflt_q;
   reg [DFLT_W-1:0] cen_dflt_hold_q;
 
@@ -256,13 +257,22 @@ module pk_cen #(
     end
   end
 
+  // The two loads are exclusive, so the hold value is given explicitly to
+  // keep an unknown default out of the reference of the equivalence check.
+  always @(*) begin
+    cen_dflt_nx = cen_dflt_q;
+    if (!cen_backward && rank_walk_first) begin
+      cen_dflt_nx = {rank_n, cen_level_in[0], rank_t1, rank_t2};
+    end else if (cen_backward && cen_dflt_hit) begin
+      cen_dflt_nx = cen_dflt_in;
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cen_dflt_q <= {DFLT_W{1'b0}};
-    end else if (!cen_backward && rank_walk_first) begin
-      cen_dflt_q <= {rank_n, cen_level_in[0], rank_t1, rank_t2};
-    end else if (cen_backward && cen_dflt_hit) begin
-      cen_dflt_q <= cen_dflt_in;
+    end else begin
+      cen_dflt_q <= cen_dflt_nx;
     end
   end
 

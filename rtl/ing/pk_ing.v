@@ -297,6 +297,20 @@ module pk_ing #(
   // -------------------------------------------------------------------------
   // State update
   // -------------------------------------------------------------------------
+  // Header and sample beats never meet, so the position takes its hold value
+  // explicitly. Left implicit, the two exclusive loads become a parallel mux
+  // with an unknown default in the reference of the equivalence check.
+  reg [PK_LEN_W-1:0] ing_cell_nx;
+
+  always @(*) begin
+    ing_cell_nx = ing_cell_q;
+    if (ing_hdr_s0) begin
+      ing_cell_nx = {PK_LEN_W{1'b0}};
+    end else if (ing_smp_s0 && (ing_in_open || ing_in_drop)) begin
+      ing_cell_nx = ing_cell_q + 1'b1;
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ing_in_state_q     <= IN_IDLE;
@@ -329,13 +343,9 @@ module pk_ing #(
       end
 
       // sweep position, also counted through a dropped sweep
-      if (ing_hdr_s0) begin
-        ing_cell_q <= {PK_LEN_W{1'b0}};
-        if (!ing_next_sweep_s0) begin
-          ing_cell_last_q <= csr_len - 1'b1;
-        end
-      end else if (ing_smp_s0 && (ing_in_open || ing_in_drop)) begin
-        ing_cell_q <= ing_cell_q + 1'b1;
+      ing_cell_q <= ing_cell_nx;
+      if (ing_hdr_s0 && !ing_next_sweep_s0) begin
+        ing_cell_last_q <= csr_len - 1'b1;
       end
 
       // input sweep state

@@ -123,6 +123,37 @@ module pk_win #(
 
   wire win_advance = win_in_slots && (win_phase_q == PHASE_ADVANCE);
 
+  // The configuration cycle and an advance never meet, so every position
+  // takes its hold value explicitly. Left implicit, the exclusive loads become
+  // a parallel mux with an unknown default in the reference of the
+  // equivalence check. The sequencer counters below follow the same rule.
+  reg [POS_W-1:0] win_cut_pos_nx;
+  reg [POS_W-1:0] win_lag_pos_nx;
+  reg [POS_W-1:0] win_lag_old_pos_nx;
+  reg [POS_W-1:0] win_lead_pos_nx;
+  reg [POS_W-1:0] win_lead_top_pos_nx;
+
+  always @(*) begin
+    win_cut_pos_nx      = win_cut_pos_q;
+    win_lag_pos_nx      = win_lag_pos_q;
+    win_lag_old_pos_nx  = win_lag_old_pos_q;
+    win_lead_pos_nx     = win_lead_pos_q;
+    win_lead_top_pos_nx = win_lead_top_pos_q;
+    if (win_config_cycle) begin
+      win_cut_pos_nx      = {POS_W{1'b0}};
+      win_lag_pos_nx      = win_g_pos + win_k_pos;
+      win_lag_old_pos_nx  = win_g_pos;
+      win_lead_pos_nx     = {POS_W{1'b1}} - win_g_pos;
+      win_lead_top_pos_nx = {POS_W{1'b0}} - win_g_pos - win_k_pos;
+    end else if (win_advance) begin
+      win_cut_pos_nx      = win_cut_pos_q + 1'b1;
+      win_lag_pos_nx      = win_lag_pos_q + 1'b1;
+      win_lag_old_pos_nx  = win_lag_old_pos_q + 1'b1;
+      win_lead_pos_nx     = win_lead_pos_q + 1'b1;
+      win_lead_top_pos_nx = win_lead_top_pos_q + 1'b1;
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       win_cut_pos_q      <= {POS_W{1'b0}};
@@ -130,18 +161,12 @@ module pk_win #(
       win_lag_old_pos_q  <= {POS_W{1'b0}};
       win_lead_pos_q     <= {POS_W{1'b0}};
       win_lead_top_pos_q <= {POS_W{1'b0}};
-    end else if (win_config_cycle) begin
-      win_cut_pos_q      <= {POS_W{1'b0}};
-      win_lag_pos_q      <= win_g_pos + win_k_pos;
-      win_lag_old_pos_q  <= win_g_pos;
-      win_lead_pos_q     <= {POS_W{1'b1}} - win_g_pos;
-      win_lead_top_pos_q <= {POS_W{1'b0}} - win_g_pos - win_k_pos;
-    end else if (win_advance) begin
-      win_cut_pos_q      <= win_cut_pos_q + 1'b1;
-      win_lag_pos_q      <= win_lag_pos_q + 1'b1;
-      win_lag_old_pos_q  <= win_lag_old_pos_q + 1'b1;
-      win_lead_pos_q     <= win_lead_pos_q + 1'b1;
-      win_lead_top_pos_q <= win_lead_top_pos_q + 1'b1;
+    end else begin
+      win_cut_pos_q      <= win_cut_pos_nx;
+      win_lag_pos_q      <= win_lag_pos_nx;
+      win_lag_old_pos_q  <= win_lag_old_pos_nx;
+      win_lead_pos_q     <= win_lead_pos_nx;
+      win_lead_top_pos_q <= win_lead_top_pos_nx;
     end
   end
 
@@ -149,6 +174,26 @@ module pk_win #(
   // Sequencer state
   // ---------------------------------------------------------------------------
   wire win_last_beat = win_upd_slot && win_cut_last;
+
+  reg [TICK_W-1:0] win_tick_nx;
+  reg [PHASE_W-1:0] win_phase_nx;
+
+  always @(*) begin
+    win_tick_nx  = win_tick_q;
+    win_phase_nx = win_phase_q;
+    if (win_in_idle) begin
+      if (win_take) begin
+        win_tick_nx = {{(TICK_W - 1) {1'b0}}, 1'b1};
+      end
+    end else if (win_in_prologue) begin
+      win_tick_nx = win_tick_q + 1'b1;
+      if (win_tick_q == TICK_LAST) begin
+        win_phase_nx = {PHASE_W{1'b0}};
+      end
+    end else if (win_in_slots) begin
+      win_phase_nx = win_phase_q + 1'b1;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -160,27 +205,25 @@ module pk_win #(
       win_release <= 1'b0;
     end else begin
       win_release <= win_in_slots && (win_phase_q == PHASE_RELEASE) && win_slot_last;
+      win_tick_q  <= win_tick_nx;
+      win_phase_q <= win_phase_nx;
 
       case (win_state_q)
         WIN_IDLE: begin
           if (win_take) begin
             win_state_q <= WIN_PROLOGUE;
-            win_tick_q  <= {{(TICK_W - 1) {1'b0}}, 1'b1};
             win_len_q   <= ing_desc_len;
             win_last_q  <= ing_desc_len - 1'b1;
           end
         end
 
         WIN_PROLOGUE: begin
-          win_tick_q <= win_tick_q + 1'b1;
           if (win_tick_q == TICK_LAST) begin
             win_state_q <= WIN_SLOTS;
-            win_phase_q <= {PHASE_W{1'b0}};
           end
         end
 
         WIN_SLOTS: begin
-          win_phase_q <= win_phase_q + 1'b1;
           if (win_advance && win_slot_last) begin
             win_state_q <= WIN_DRAIN;
           end
