@@ -28,14 +28,18 @@ pk_win        Detector sequencer, bank fetches, log2 converter, edge flags
 pk_rank       Leading and lagging sorters, running sums, descending walk
 pk_cen        Censoring tests, three depths per cycle, depth selection
 pk_exc        Excision greater-of loop
-pk_thr        Thresholds of every mode, delay matching, decision compare
+pk_thr        Mode selection, delay matching, excision hand-off and decision
+              compare, around ``pk_thr_early`` (CA, GO, SO and OS thresholds)
+              and ``pk_thr_cens`` (ACOSD and ACCAD thresholds)
 pk_rpt        Decision port, records, FIFOs, per-sweep counts, histogram
 pk_csr        APB4 registers, shadow and active sets, counters, interrupt
 ============  =============================================================
 
 Shared include files are ``rtl/include/pk_defs.vh`` (formats, mode codes,
 flags and the latency figures) and ``rtl/include/pk_regs.vh`` (the register
-map). Every latency figure in ``pk_defs.vh`` is exact and independent of data,
+map). The three threshold modules also share ``rtl/include/pk_thr_sched.vh``,
+which holds their widths and the stage schedule up to the decision cycle.
+Every latency figure in ``pk_defs.vh`` is exact and independent of data,
 mode and depth.
 
 2 Detector schedule

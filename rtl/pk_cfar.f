@@ -20,6 +20,8 @@ rtl/cen/pk_cen.v
 rtl/thr/pk_recip.v
 rtl/thr/pk_isqrt.v
 rtl/thr/pk_thr_hold.v
+rtl/thr/pk_thr_early.v
+rtl/thr/pk_thr_cens.v
 rtl/thr/pk_thr.v
 rtl/exc/pk_exc_sub.v
 rtl/exc/pk_exc.v

@@ -29,7 +29,7 @@ pipe_cover: smtbmc yices
 [script]
 sched: read_slang -I . --top pk_detector_seq_formal -G WIN_MAX=8 -G BUF_DEPTH=32 -G CHECK_LEVEL=0 pk_log2_tab.v pk_log2.v pk_win.v pk_detector_seq_formal.sv
 level: read_slang -I . --top pk_detector_seq_formal -G WIN_MAX=8 -G BUF_DEPTH=32 -G CHECK_LEVEL=1 pk_log2_tab.v pk_log2.v pk_win.v pk_detector_seq_formal.sv
-pipeall: read_slang -I . --top pk_detector_pipe_formal -G WIN_MAX=8 pk_mul2.v pk_sorter.v pk_rank_sum.v pk_rank.v pk_cen_delay.v pk_cen_test.v pk_cen.v pk_recip.v pk_isqrt.v pk_thr_hold.v pk_thr.v pk_exc_sub.v pk_exc.v pk_fifo.v pk_rpt.v pk_detector_pipe_formal.sv
+pipeall: read_slang -I . --top pk_detector_pipe_formal -G WIN_MAX=8 pk_mul2.v pk_sorter.v pk_rank_sum.v pk_rank.v pk_cen_delay.v pk_cen_test.v pk_cen.v pk_recip.v pk_isqrt.v pk_thr_hold.v pk_thr_early.v pk_thr_cens.v pk_thr.v pk_exc_sub.v pk_exc.v pk_fifo.v pk_rpt.v pk_detector_pipe_formal.sv
 sched: prep -top pk_detector_seq_formal
 level: prep -top pk_detector_seq_formal
 pipeall: prep -top pk_detector_pipe_formal
@@ -38,6 +38,7 @@ pipeall: opt -fast
 
 [files]
 rtl/include/pk_defs.vh
+rtl/include/pk_thr_sched.vh
 rtl/common/pk_mul2.v
 rtl/common/pk_fifo.v
 rtl/win/pk_log2_tab.v
@@ -52,6 +53,8 @@ rtl/cen/pk_cen.v
 rtl/thr/pk_recip.v
 rtl/thr/pk_isqrt.v
 rtl/thr/pk_thr_hold.v
+rtl/thr/pk_thr_early.v
+rtl/thr/pk_thr_cens.v
 rtl/thr/pk_thr.v
 rtl/exc/pk_exc_sub.v
 rtl/exc/pk_exc.v
