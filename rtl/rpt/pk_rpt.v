@@ -3,7 +3,9 @@
 // =============================================================================
 
 module pk_rpt #(
-    parameter WIN_MAX = 48
+    parameter WIN_MAX   = 48,
+    parameter DET_DEPTH = 16,
+    parameter SUM_DEPTH = 4
 ) (
     clk,
     rst_n,
@@ -60,10 +62,8 @@ module pk_rpt #(
   // Sizes
   // ---------------------------------------------------------------------------
   localparam BINS = WIN_MAX + 1;
-  localparam DET_DEPTH = 16;
-  localparam DET_PTR_W = 4;
-  localparam SUM_DEPTH = 4;
-  localparam SUM_PTR_W = 2;
+  localparam DET_PTR_W = $clog2(DET_DEPTH);
+  localparam SUM_PTR_W = $clog2(SUM_DEPTH);
   localparam DROPS_W = 16;
   localparam LOST_W = 8;
   localparam [DROPS_W-1:0] DROPS_MAX = {DROPS_W{1'b1}};

@@ -1,27 +1,25 @@
 [tasks]
-frame part0 bmc3
-records part1 bmc3
-summaries part2 bmc3
-cover part1 cov
+frame part0 ind
+records part1 ind
+summaries part2 ind
+cover part2 cov
 
 [options]
-bmc3: mode bmc
-frame: depth 40
-records: depth 18
-summaries: depth 17
+ind: mode prove
+ind: depth 4
 cov: mode cover
-cov: depth 24
+cov: depth 40
 multiclock off
 timeout 300
 
 [engines]
-bmc3: abc bmc3
+ind: smtbmc yices
 cov: smtbmc yices
 
 [script]
-part0: read_slang -I . --top pk_report_formal -G WIN_MAX=8 -G PART=0 pk_fifo.v pk_rpt.v pk_report_formal.sv
-part1: read_slang -I . --top pk_report_formal -G WIN_MAX=8 -G PART=1 pk_fifo.v pk_rpt.v pk_report_formal.sv
-part2: read_slang -I . --top pk_report_formal -G WIN_MAX=8 -G PART=2 pk_fifo.v pk_rpt.v pk_report_formal.sv
+part0: read_slang -I . --top pk_report_formal -G WIN_MAX=8 -G DET_DEPTH=4 -G SUM_DEPTH=2 -G PART=0 pk_fifo.v pk_rpt.v pk_report_formal.sv
+part1: read_slang -I . --top pk_report_formal -G WIN_MAX=8 -G DET_DEPTH=4 -G SUM_DEPTH=2 -G PART=1 pk_fifo.v pk_rpt.v pk_report_formal.sv
+part2: read_slang -I . --top pk_report_formal -G WIN_MAX=8 -G DET_DEPTH=4 -G SUM_DEPTH=2 -G PART=2 pk_fifo.v pk_rpt.v pk_report_formal.sv
 prep -top pk_report_formal
 memory_map
 opt -fast
