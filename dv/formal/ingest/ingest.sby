@@ -1,21 +1,25 @@
 [tasks]
-bmc
-cover
+ownership part0 pdr
+data part1 ind
+cover part1 cov
 
 [options]
-bmc: mode bmc
-bmc: depth 24
-cover: mode cover
-cover: depth 40
+pdr: mode prove
+ind: mode prove
+ind: depth 10
+cov: mode cover
+cov: depth 48
 multiclock off
 timeout 300
 
 [engines]
-bmc: abc bmc3
-cover: smtbmc yices
+pdr: abc pdr
+ind: smtbmc yices
+cov: smtbmc yices
 
 [script]
-read_slang -I . --top pk_ingest_formal -G BUF_DEPTH=32 -G L_MIN=24 pk_ram_sp_model.v pk_ram_sp.v pk_ing_pow.v pk_ing_bank.v pk_ing.v pk_ingest_formal.sv
+part0: read_slang -I . --top pk_ingest_formal -G BUF_DEPTH=8 -G L_MIN=4 -G PART=0 pk_ram_sp_model.v pk_ram_sp.v pk_ing_pow.v pk_ing_bank.v pk_ing.v pk_ingest_formal.sv
+part1: read_slang -I . --top pk_ingest_formal -G BUF_DEPTH=8 -G L_MIN=4 -G PART=1 pk_ram_sp_model.v pk_ram_sp.v pk_ing_pow.v pk_ing_bank.v pk_ing.v pk_ingest_formal.sv
 prep -top pk_ingest_formal
 memory_map
 opt -fast

@@ -4,7 +4,8 @@
 
 module pk_ingest_formal #(
     parameter BUF_DEPTH = 32,
-    parameter L_MIN     = 24
+    parameter L_MIN     = 24,
+    parameter PART      = 0
 ) (
     input logic clk,
     input logic rst_n,
@@ -24,14 +25,14 @@ module pk_ingest_formal #(
     input logic [12:0] csr_len,
 
     // detector
-    input logic       take_req,
-    input logic       release_req,
-    input logic       win_rd_en,
-    input logic [4:0] win_rd_addr,
+    input logic                         take_req,
+    input logic                         release_req,
+    input logic                         win_rd_en,
+    input logic [$clog2(BUF_DEPTH)-1:0] win_rd_addr,
 
     // symbolic cell
-    input logic       sym_bank_in,
-    input logic [4:0] sym_cell_in
+    input logic                         sym_bank_in,
+    input logic [$clog2(BUF_DEPTH)-1:0] sym_cell_in
 );
 
   `include "pk_defs.vh"
@@ -248,10 +249,104 @@ module pk_ingest_formal #(
   end
 
   // ---------------------------------------------------------------------------
+  // Ownership properties as one term, for the data proof
+  // ---------------------------------------------------------------------------
+  wire ownership_ok =
+      !(state0 == PK_BANK_INTEGRATING && state1 == PK_BANK_INTEGRATING) &&
+      !(state0 == PK_BANK_DETECTING && state1 == PK_BANK_DETECTING) &&
+      ((state0 == PK_BANK_DETECTING || state1 == PK_BANK_DETECTING) == det_own_q) &&
+      (!wr_en || ((wr_bank ? state1 : state0) == PK_BANK_INTEGRATING &&
+                  13'(wr_addr) == wr_index && wr_index < BUF_DEPTH)) &&
+      (ing_desc_valid == (state0 == PK_BANK_READY || state1 == PK_BANK_READY)) &&
+      (!ing_desc_valid || (ing_desc_bank ? state1 : state0) == PK_BANK_READY) &&
+      (!det_own_q || (ing_desc_bank_own_q ? state1 : state0) == PK_BANK_DETECTING);
+
+  // ---------------------------------------------------------------------------
+  // Invariants of the symbolic cell for induction
+  // ---------------------------------------------------------------------------
+  // The cell is written exactly when it lies below its bank's written-length
+  // mark, and the RAM word and the read registers hold its value.
+  wire [ADDR_W:0] sym_mark = sym_bank_q ? u_ing.u_bank.g_bank[1].bank_mark_q :
+      u_ing.u_bank.g_bank[0].bank_mark_q;
+  wire [PK_POW_W-1:0] sym_ram = sym_bank_q ?
+      u_ing.u_bank.g_bank[1].u_ram.g_model.u_model.ram_mem[sym_cell_q] :
+      u_ing.u_bank.g_bank[0].u_ram.g_model.u_model.ram_mem[sym_cell_q];
+  wire [PK_POW_W-1:0] sym_ram_out = sym_bank_q ?
+      u_ing.u_bank.g_bank[1].u_ram.g_model.u_model.ram_rdata_q :
+      u_ing.u_bank.g_bank[0].u_ram.g_model.u_model.ram_rdata_q;
+
+  wire sym_claim_fly = (u_ing.ing_tok_claim_s1 && u_ing.ing_claim_bank_s1 == sym_bank_q) ||
+      (u_ing.ing_tok_claim_s2 && u_ing.ing_claim_bank_s2 == sym_bank_q) ||
+      (u_ing.ing_tok_claim_s3 && u_ing.ing_claim_bank_s3 == sym_bank_q) ||
+      (u_ing.ing_tok_claim_s4 && u_ing.ing_claim_bank_s4 == sym_bank_q);
+
+  // Writes of the symbolic bank in flight, oldest first, then the next cell
+  // of its open sweep. Each is one past the one before it or restarts at
+  // cell 0, and the oldest never lies past the mark, so the written cells
+  // always form a prefix.
+  localparam CHAIN = 5;
+
+  logic [CHAIN-1:0] chain_valid;
+  logic [ADDR_W-1:0] chain_cell[CHAIN];
+  logic chain_ok;
+
+  always_comb begin
+    logic seen;
+    logic [ADDR_W-1:0] last;
+    chain_valid = {
+      u_ing.ing_in_state_q == 2'd1 && u_ing.ing_grp_open_q && u_ing.ing_grp_bank_q == sym_bank_q,
+      u_ing.ing_tok_wr_s1 && u_ing.ing_tok_bank_s1 == sym_bank_q,
+      u_ing.ing_tok_wr_s2 && u_ing.ing_tok_bank_s2 == sym_bank_q,
+      u_ing.ing_tok_wr_s3 && u_ing.ing_tok_bank_s3 == sym_bank_q,
+      u_ing.ing_tok_wr_s4 && u_ing.ing_tok_bank_s4 == sym_bank_q
+    };
+    chain_cell[0] = u_ing.ing_tok_cell_s4;
+    chain_cell[1] = u_ing.ing_tok_cell_s3;
+    chain_cell[2] = u_ing.ing_tok_cell_s2;
+    chain_cell[3] = u_ing.ing_tok_cell_s1;
+    chain_cell[4] = u_ing.ing_cell_q[ADDR_W-1:0];
+    chain_ok = 1'b1;
+    seen = 1'b0;
+    last = '0;
+    for (int k = 0; k < CHAIN; k++) begin
+      if (chain_valid[k]) begin
+        if (!seen) chain_ok = chain_ok && ({1'b0, chain_cell[k]} <= sym_mark);
+        else chain_ok = chain_ok && (chain_cell[k] == last + 1'b1 || chain_cell[k] == '0);
+        seen = 1'b1;
+        last = chain_cell[k];
+      end
+    end
+    if (chain_valid[4]) chain_ok = chain_ok && u_ing.ing_cell_q < BUF_DEPTH;
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n && PART == 1) begin
+      i_cell_range :
+      assert (u_ing.ing_cell_last_q < BUF_DEPTH &&
+              (u_ing.ing_in_state_q != 2'd1 ||
+               (u_ing.ing_grp_open_q && u_ing.ing_cell_q <= u_ing.ing_cell_last_q)));
+      if (sym_state == PK_BANK_INTEGRATING || sym_state == PK_BANK_FREE)
+        i_sym_chain : assert (chain_ok);
+      if (sym_written_q) i_sym_ram : assert (sym_ram == sym_value_q);
+      if (sym_state != PK_BANK_FREE && !sym_claimed)
+        i_sym_mark : assert (sym_written_q == ({1'b0, sym_cell_q} < sym_mark));
+      if (sym_claim_fly) i_claim_mark : assert (sym_mark == '0 && sym_state == PK_BANK_FREE);
+      if (u_ing.ing_grp_open_q && u_ing.ing_grp_bank_q == sym_bank_q)
+        i_group_bank : assert (sym_state == PK_BANK_INTEGRATING || sym_claim_fly);
+      if (sym_rd_q) begin
+        i_sym_read :
+        assert (u_ing.u_bank.ing_det_valid_s1 == sym_written_q &&
+                (!sym_written_q || (u_ing.u_bank.ing_det_bank_s1 == sym_bank_q && sym_ram_out == sym_value_q)));
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Properties
   // ---------------------------------------------------------------------------
+  // PART selects bank ownership and hand-over (0) or the integrated data (1).
   always_ff @(posedge clk) begin
-    if (rst_n) begin
+    if (rst_n && PART == 0) begin
       // bank ownership is exclusive
       a_one_integrating :
       assert (!(state0 == PK_BANK_INTEGRATING && state1 == PK_BANK_INTEGRATING));
@@ -273,6 +368,10 @@ module pk_ingest_formal #(
 
       // overrun only when no bank can be claimed
       if (ing_evt_overrun) a_overrun_busy : assert (!ing_banks_free);
+    end
+    if (rst_n && PART == 1) begin
+      // The ownership proof holds for every cycle, so it is assumed here.
+      p_ownership : assume (ownership_ok);
 
       // integration of the symbolic cell, and the detector reading it back
       if (sym_write) a_integrate : assert (wr_data == sym_expect);
@@ -293,6 +392,9 @@ module pk_ingest_formal #(
       c_sym_write : cover (sym_write);
       c_sym_read : cover (sym_rd_q);
       c_both_busy : cover (state0 == PK_BANK_DETECTING && state1 == PK_BANK_INTEGRATING);
+      c_full_sweep : cover (wr_en && 32'(wr_addr) == BUF_DEPTH - 1);
+      c_saturate : cover (sym_write && sym_sum[PK_POW_W]);
+      c_last_read_back : cover (sym_rd2_q && sym_exp_written_q && 32'(sym_cell_q) == BUF_DEPTH - 1);
     end
   end
 
