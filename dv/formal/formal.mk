@@ -1,52 +1,101 @@
 # =============================================================================
 # formal.mk : proof targets at the reduced build size
 # =============================================================================
-# Every proof runs at WIN_MAX = 8 and BUF_DEPTH = 32 and prints one line with
+# Every proof runs at WIN_MAX = 8 in its own folder and prints one line with
 # its result and bound. Only PASS counts, so a failure, an error, a timeout or
-# an undecided proof fails the target.
+# an undecided proof fails the target. make formal runs the proofs side by
+# side, FORMAL_JOBS at a time.
+#
+# Proof sizes
+#   rank              N = 8
+#   detector          N = 8, sweep buffer of 32 cells (L = 24 to 32)
+#   ingest            sweep buffer of 8 cells (L = 4 to 8), M = 1 to 16
+#   report            N = 8, detection FIFO of 4 records, summary queue of 2
 
 FORMAL_DIR   ?= $(BUILD_DIR)/formal
+FORMAL_JOBS  ?= 8
 FORMAL_PROVE := sh dv/formal/prove.sh
 FORMAL_SBY   := dv/formal
 
 -include dv/formal/rank/rank_formal.mk
 
-.PHONY: formal formal-detector formal-ingest formal-report
+.PHONY: formal formal-all formal-detector formal-no-loss formal-ingest formal-report \
+        formal-detector-schedule formal-detector-schedule-cover formal-detector-pipeline \
+        formal-detector-pipeline-cover formal-detector-level formal-ingest-ownership \
+        formal-ingest-data formal-ingest-cover formal-report-frame formal-report-records \
+        formal-report-summaries formal-report-cover
 
-formal: formal-rank formal-detector formal-ingest formal-report
+formal:
+	@$(MAKE) --no-print-directory -j$(FORMAL_JOBS) formal-all
 	@echo "formal: all proofs passed"
 
+formal-all: formal-rank formal-detector formal-ingest formal-report
+
 # -----------------------------------------------------------------------------
-# Detector chain: sequencer schedule, CUT level, slot beat to decision
+# Detector chain: no cell lost or duplicated, CUT level
 # -----------------------------------------------------------------------------
-# The schedule and pipeline proofs are unbounded and meet at the slot beat,
-# so together they give the CUT read to decision latency of every sweep.
-formal-detector:
+# formal-no-loss proves that every cell 0 to L-1 of a sweep read from the
+# bank yields exactly one decision, in range order, a fixed time after its
+# read, and that no other decision appears. The schedule proof covers the
+# bank read to the slot beat and the pipeline proof the slot beat to the
+# decision port. Each proves, for every cycle, the interface that the other
+# assumes, through registered signals, so the two compose.
+formal-detector: formal-no-loss formal-detector-level
+
+formal-no-loss: formal-detector-schedule formal-detector-schedule-cover \
+                formal-detector-pipeline formal-detector-pipeline-cover
+
+formal-detector-schedule:
 	@$(FORMAL_PROVE) detector-schedule $(FORMAL_SBY)/detector/detector.sby seq_ind \
 	    $(FORMAL_DIR)/detector_schedule
+
+formal-detector-schedule-cover:
 	@$(FORMAL_PROVE) detector-schedule-cover $(FORMAL_SBY)/detector/detector.sby seq_cover \
 	    $(FORMAL_DIR)/detector_schedule_cover
+
+formal-detector-pipeline:
 	@$(FORMAL_PROVE) detector-pipeline $(FORMAL_SBY)/detector/detector.sby pipe \
 	    $(FORMAL_DIR)/detector_pipeline
+
+formal-detector-pipeline-cover:
 	@$(FORMAL_PROVE) detector-pipeline-cover $(FORMAL_SBY)/detector/detector.sby pipe_cover \
 	    $(FORMAL_DIR)/detector_pipeline_cover
+
+formal-detector-level:
 	@$(FORMAL_PROVE) detector-level $(FORMAL_SBY)/detector/detector.sby level_bmc \
 	    $(FORMAL_DIR)/detector_level
 
 # -----------------------------------------------------------------------------
-# Ingest: integration, bank ownership, hand-over
+# Ingest: bank ownership and hand-over, integration and read-back
 # -----------------------------------------------------------------------------
-formal-ingest:
-	@$(FORMAL_PROVE) ingest $(FORMAL_SBY)/ingest/ingest.sby bmc $(FORMAL_DIR)/ingest
+formal-ingest: formal-ingest-ownership formal-ingest-data formal-ingest-cover
+
+formal-ingest-ownership:
+	@$(FORMAL_PROVE) ingest-ownership $(FORMAL_SBY)/ingest/ingest.sby ownership \
+	    $(FORMAL_DIR)/ingest_ownership
+
+formal-ingest-data:
+	@$(FORMAL_PROVE) ingest-data $(FORMAL_SBY)/ingest/ingest.sby data $(FORMAL_DIR)/ingest_data
+
+formal-ingest-cover:
 	@$(FORMAL_PROVE) ingest-cover $(FORMAL_SBY)/ingest/ingest.sby cover $(FORMAL_DIR)/ingest_cover
 
 # -----------------------------------------------------------------------------
-# Reports: detection FIFO, summary queue, stream framing
+# Reports: stream framing, detection FIFO, summary queue
 # -----------------------------------------------------------------------------
-formal-report:
+formal-report: formal-report-frame formal-report-records formal-report-summaries \
+               formal-report-cover
+
+formal-report-frame:
 	@$(FORMAL_PROVE) report-frame $(FORMAL_SBY)/report/report.sby frame $(FORMAL_DIR)/report_frame
+
+formal-report-records:
 	@$(FORMAL_PROVE) report-records $(FORMAL_SBY)/report/report.sby records \
 	    $(FORMAL_DIR)/report_records
+
+formal-report-summaries:
 	@$(FORMAL_PROVE) report-summaries $(FORMAL_SBY)/report/report.sby summaries \
 	    $(FORMAL_DIR)/report_summaries
+
+formal-report-cover:
 	@$(FORMAL_PROVE) report-cover $(FORMAL_SBY)/report/report.sby cover $(FORMAL_DIR)/report_cover
