@@ -35,6 +35,7 @@ module pk_rpt_formal_chk (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam DET_DEPTH = 16;
+  localparam SUM_DEPTH = 4;
   localparam SUM_W = 192;
 
   // ---------------------------------------------------------------------------
@@ -188,6 +189,30 @@ module pk_rpt_formal_chk (
   end
 
   // ---------------------------------------------------------------------------
+  // Summary queue occupancy
+  // ---------------------------------------------------------------------------
+  // An entry is freed when the second beat of its record leaves. Each entry
+  // counts the sweeps it stands for, so the lost count can be checked.
+  int unsigned sum_count[$];
+  wire sum_start = out_fire && out_is_sum && beat_q == 2'd0;
+  wire sum_free = out_fire && out_is_sum && beat_q == 2'd1;
+  wire   [7:0] head_lost = (sum_count.size() == 0) ? 8'd0 :
+      (sum_count[0] > 256) ? 8'd255 : 8'(sum_count[0] - 1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sum_count.delete();
+    end else begin
+      if (rpt_sweep_done && sum_count.size() < SUM_DEPTH) begin
+        sum_count.push_back(1);
+      end else if (rpt_sweep_done) begin
+        sum_count[sum_count.size()-1] = sum_count[sum_count.size()-1] + 1;
+      end
+      if (sum_free && sum_count.size() != 0) void'(sum_count.pop_front());
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Stream protocol
   // ---------------------------------------------------------------------------
   a_hold :
@@ -225,6 +250,20 @@ module pk_rpt_formal_chk (
 
   a_no_extra :
   assert property (@(posedge clk) disable iff (!rst_n) det_out <= det_in);
+
+  a_drop_hit :
+  assert property (@(posedge clk) disable iff (!rst_n) rpt_evt_drop |-> dec_valid && dec_hit);
+
+  // every summary stands for ended sweeps and counts those merged into it
+  a_no_extra_sum :
+  assert property (@(posedge clk) disable iff (!rst_n) sum_start |-> sum_count.size() != 0);
+
+  a_sum_lost :
+  assert property (@(posedge clk) disable iff (!rst_n) sum_start |-> out_lost == head_lost);
+
+  a_sum_merged_flag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sum_start |-> m_axis_tdata[PK_FLAG_MERGED+32] == (out_lost != 8'd0));
 
   // the sweep's last decision ends it
   a_sweep_done :
