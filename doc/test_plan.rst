@@ -371,3 +371,117 @@ state holds the unused state code before reset, which the fixed seed of the
 random runs did not draw. The branch that holds the lost-summary count at
 255 in ``pk_rpt`` needs 255 summaries merged into one, and no case drives
 that many.
+
+8 Formal proofs
+===============
+
+``make formal`` proves the ordering, ownership and no-loss properties of the
+block at reduced sizes, side by side in ``FORMAL_JOBS`` jobs (8 by default),
+each proof in its own folder under ``build/formal``. A proof passes only
+when it is decided. A failure, an error, a time-out of 300 seconds or an
+undecided induction fails the target. The reduced depths of the report unit
+are set through the ``pk_rpt`` parameters ``DET_DEPTH`` and ``SUM_DEPTH``,
+whose defaults (16 and 4) are the shipped sizes.
+
+The induction proofs carry auxiliary invariants that tie the unit's
+pointers, counts, output stage, bank states and queue entries to the
+harness's counts. They are proved together with the properties and are not
+assumed. The proofs, their kind and size, and the times measured by
+``make formal FORMAL_JOBS=2`` (1 minute 48 seconds in all) are given in the
+table below. Every proof passed.
+
+=========================  =======================  ==========================  ========
+Proof                      Kind                     Size                        Time (s)
+=========================  =======================  ==========================  ========
+rank-prove                 k-induction, depth 3     N = 8                       18
+detector-schedule          k-induction, depth 24    N = 8, L = 24 to 32         4
+detector-pipeline          k-induction, depth 60    N = 8                       6
+detector-level             bounded, depth 120       N = 8, L = 24 to 32         89
+ingest-ownership           PDR                      8-cell buffer, L = 4 to 8   6
+ingest-data                k-induction, depth 10    8-cell buffer, L = 4 to 8   10
+report-frame               k-induction, depth 4     FIFO 4, queue 2             11
+report-records             k-induction, depth 4     FIFO 4, queue 2             9
+report-summaries           k-induction, depth 4     FIFO 4, queue 2             10
+=========================  =======================  ==========================  ========
+
+8.1 No cell lost or duplicated
+------------------------------
+
+``make formal-no-loss`` proves at N = 8 that every cell 0 to L-1 of a sweep
+read from the bank yields exactly one decision on the ``dec_*`` port, in
+range order and a fixed time after its read, and that no other decision
+appears. It is the composition of two unbounded proofs that meet at the
+slot beat of ``pk_win``. The schedule proof shows that each cell of the
+sweep is read from its bank and reaches one slot beat in range order, with
+the first and last marks, on its fixed cycle. The pipeline proof shows that
+a decision appears exactly ``PIPE_LAT`` cycles after each slot beat,
+carrying that beat's range, level and marks, and at no other time. Each
+proof asserts, for every cycle, the interface that the other assumes (the
+beat protocol on one side, the report unit's busy flag on the other), and
+both interfaces are registered outputs, so the assume-guarantee argument
+holds by induction over time. Both proofs assume that the configuration
+changes only while no cell is in flight, which the shadow registers
+guarantee.
+
+8.2 Ingest
+----------
+
+The ownership proof shows that at most one bank integrates and at most one
+is detected, that the detector owns exactly the bank it took, that writes
+go only to the integrating bank at the index of the beat, that the
+descriptor names a ready bank, and that overrun is raised only when no bank
+can be claimed. The data proof follows one symbolic cell of one bank and
+shows that every write is the saturating sum of the stored value and the
+beat's power, and that a detector read returns the stored value or 0 for a
+cell not written in the group. It assumes the ownership properties, which
+the ownership proof establishes for every cycle.
+
+8.3 Reports
+-----------
+
+The frame proof shows that a stalled beat is held, that records are three
+beats with ``tlast`` on the third, and that each starts with a valid type.
+The records proof follows one accepted detection record and shows that it
+leaves in its place with its own fields, that nothing leaves that was not
+accepted, and that a record is dropped only with the FIFO full. The
+summaries proof keeps an expected queue of the same depth whose entry is
+freed when the second beat of its record leaves. It shows that every
+summary stands for ended sweeps and carries the number of sweeps merged
+into it, saturating at 255, and that the picked sweep's summary leaves
+after its own records with its fields, or, when merged, passes its flags
+and the MERGED flag to the summary that absorbed it.
+
+8.4 Reachability
+----------------
+
+Each proof has cover properties, run as their own tasks, which show that
+the induction proofs reach the cases where such logic fails. The table
+below lists them.
+
+=========================  ===================================================
+Cover task                 Reached
+=========================  ===================================================
+detector-schedule-cover    First and second slot beat of a sweep
+detector-pipeline-cover    Two decisions, and a last decision in ACCAD mode
+ingest-cover               A full 8-cell sweep written, its last cell read
+                           back, a second sweep integrated, saturation, one
+                           bank detected while the other integrates
+report-cover               A full detection FIFO, a drop, a full summary
+                           queue, a merge, a merged summary on the stream,
+                           and the picked sweep's own summary with two
+                           sweeps merged into it
+=========================  ===================================================
+
+8.5 Assertions in simulation
+----------------------------
+
+Every property is also written as a concurrent assertion in the bound
+checkers ``pk_ing_formal_chk``, ``pk_rpt_formal_chk`` and
+``pk_cfar_formal_chk``, which run in every top-level case in both
+simulators. Yosys takes only immediate assertions, so the harness and the
+checker are two writings of each property under the same name. In the
+report checker ``a_det_beats`` stands for the harness's ``a_det_beat0`` to
+``a_det_beat2``, and ``a_sum_fields`` for ``a_sum_drops``, ``a_sum_flags``,
+``a_sum_own_flags``, ``a_sum_time`` and ``a_merged_flags``, because the
+checker compares every record with its expected queue rather than one
+picked record.
