@@ -71,10 +71,10 @@ module pk_csr_tables #(
   // ---------------------------------------------------------------------------
   // Entry k of a table sits in word k-1. The address decoder only passes
   // indices that exist in the selected table.
-  reg [PK_TAB_W-1:0] sh_cen_full[0:CEN_F_N-1];
-  reg [PK_TAB_W-1:0] sh_thr_full[0:THR_F_N-1];
-  reg [PK_TAB_W-1:0] sh_cen_edge[0:CEN_E_N-1];
-  reg [PK_TAB_W-1:0] sh_thr_edge[0:THR_E_N-1];
+  reg [PK_TAB_W-1:0] sh_cen_full_q[0:CEN_F_N-1];
+  reg [PK_TAB_W-1:0] sh_thr_full_q[0:THR_F_N-1];
+  reg [PK_TAB_W-1:0] sh_cen_edge_q[0:CEN_E_N-1];
+  reg [PK_TAB_W-1:0] sh_thr_edge_q[0:THR_E_N-1];
 
   reg [PK_TAB_W-1:0] act_cen_full[0:CEN_F_N-1];
   reg [PK_TAB_W-1:0] act_thr_full[0:THR_F_N-1];
@@ -90,9 +90,9 @@ module pk_csr_tables #(
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          sh_cen_full[entry] <= {PK_TAB_W{1'b0}};
+          sh_cen_full_q[entry] <= {PK_TAB_W{1'b0}};
         end else if (entry_wr) begin
-          sh_cen_full[entry] <= tab_wr_data;
+          sh_cen_full_q[entry] <= tab_wr_data;
         end
       end
 
@@ -100,7 +100,7 @@ module pk_csr_tables #(
         if (!rst_n) begin
           act_cen_full[entry] <= {PK_TAB_W{1'b0}};
         end else if (tab_copy) begin
-          act_cen_full[entry] <= sh_cen_full[entry];
+          act_cen_full[entry] <= sh_cen_full_q[entry];
         end
       end
 
@@ -112,9 +112,9 @@ module pk_csr_tables #(
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          sh_thr_full[entry] <= {PK_TAB_W{1'b0}};
+          sh_thr_full_q[entry] <= {PK_TAB_W{1'b0}};
         end else if (entry_wr) begin
-          sh_thr_full[entry] <= tab_wr_data;
+          sh_thr_full_q[entry] <= tab_wr_data;
         end
       end
 
@@ -122,7 +122,7 @@ module pk_csr_tables #(
         if (!rst_n) begin
           act_thr_full[entry] <= {PK_TAB_W{1'b0}};
         end else if (tab_copy) begin
-          act_thr_full[entry] <= sh_thr_full[entry];
+          act_thr_full[entry] <= sh_thr_full_q[entry];
         end
       end
 
@@ -134,9 +134,9 @@ module pk_csr_tables #(
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          sh_cen_edge[entry] <= {PK_TAB_W{1'b0}};
+          sh_cen_edge_q[entry] <= {PK_TAB_W{1'b0}};
         end else if (entry_wr) begin
-          sh_cen_edge[entry] <= tab_wr_data;
+          sh_cen_edge_q[entry] <= tab_wr_data;
         end
       end
 
@@ -144,7 +144,7 @@ module pk_csr_tables #(
         if (!rst_n) begin
           act_cen_edge[entry] <= {PK_TAB_W{1'b0}};
         end else if (tab_copy) begin
-          act_cen_edge[entry] <= sh_cen_edge[entry];
+          act_cen_edge[entry] <= sh_cen_edge_q[entry];
         end
       end
 
@@ -156,9 +156,9 @@ module pk_csr_tables #(
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          sh_thr_edge[entry] <= {PK_TAB_W{1'b0}};
+          sh_thr_edge_q[entry] <= {PK_TAB_W{1'b0}};
         end else if (entry_wr) begin
-          sh_thr_edge[entry] <= tab_wr_data;
+          sh_thr_edge_q[entry] <= tab_wr_data;
         end
       end
 
@@ -166,7 +166,7 @@ module pk_csr_tables #(
         if (!rst_n) begin
           act_thr_edge[entry] <= {PK_TAB_W{1'b0}};
         end else if (tab_copy) begin
-          act_thr_edge[entry] <= sh_thr_edge[entry];
+          act_thr_edge[entry] <= sh_thr_edge_q[entry];
         end
       end
 
@@ -177,16 +177,62 @@ module pk_csr_tables #(
   // ---------------------------------------------------------------------------
   // Shadow read ports
   // ---------------------------------------------------------------------------
-  // Out-of-range words read as zero and are refused by the address decoder.
+  // Each table is read through a power-of-two view whose spare words are
+  // zero, so that no index can pass the end of an array. Out-of-range words
+  // read as zero and are refused by the address decoder.
   localparam CEN_F_IW = (CEN_F_N > 1) ? $clog2(CEN_F_N) : 1;
   localparam THR_F_IW = (THR_F_N > 1) ? $clog2(THR_F_N) : 1;
   localparam CEN_E_IW = (CEN_E_N > 1) ? $clog2(CEN_E_N) : 1;
   localparam THR_E_IW = (THR_E_N > 1) ? $clog2(THR_E_N) : 1;
+  localparam CEN_F_SLOTS = 1 << CEN_F_IW;
+  localparam THR_F_SLOTS = 1 << THR_F_IW;
+  localparam CEN_E_SLOTS = 1 << CEN_E_IW;
+  localparam THR_E_SLOTS = 1 << THR_E_IW;
 
   localparam [PK_N_W-1:0] CEN_F_LIM = CEN_F_N[PK_N_W-1:0];
   localparam [PK_N_W-1:0] THR_F_LIM = THR_F_N[PK_N_W-1:0];
   localparam [PK_N_W-1:0] CEN_E_LIM = CEN_E_N[PK_N_W-1:0];
   localparam [PK_N_W-1:0] THR_E_LIM = THR_E_N[PK_N_W-1:0];
+
+  wire [PK_TAB_W-1:0] sh_cen_full[0:CEN_F_SLOTS-1];
+  wire [PK_TAB_W-1:0] sh_thr_full[0:THR_F_SLOTS-1];
+  wire [PK_TAB_W-1:0] sh_cen_edge[0:CEN_E_SLOTS-1];
+  wire [PK_TAB_W-1:0] sh_thr_edge[0:THR_E_SLOTS-1];
+
+  genvar slot;
+  generate
+    for (slot = 0; slot < CEN_F_SLOTS; slot = slot + 1) begin : g_cen_full_view
+      if (slot < CEN_F_N) begin : g_word
+        assign sh_cen_full[slot] = sh_cen_full_q[slot];
+      end else begin : g_spare
+        assign sh_cen_full[slot] = {PK_TAB_W{1'b0}};
+      end
+    end
+
+    for (slot = 0; slot < THR_F_SLOTS; slot = slot + 1) begin : g_thr_full_view
+      if (slot < THR_F_N) begin : g_word
+        assign sh_thr_full[slot] = sh_thr_full_q[slot];
+      end else begin : g_spare
+        assign sh_thr_full[slot] = {PK_TAB_W{1'b0}};
+      end
+    end
+
+    for (slot = 0; slot < CEN_E_SLOTS; slot = slot + 1) begin : g_cen_edge_view
+      if (slot < CEN_E_N) begin : g_word
+        assign sh_cen_edge[slot] = sh_cen_edge_q[slot];
+      end else begin : g_spare
+        assign sh_cen_edge[slot] = {PK_TAB_W{1'b0}};
+      end
+    end
+
+    for (slot = 0; slot < THR_E_SLOTS; slot = slot + 1) begin : g_thr_edge_view
+      if (slot < THR_E_N) begin : g_word
+        assign sh_thr_edge[slot] = sh_thr_edge_q[slot];
+      end else begin : g_spare
+        assign sh_thr_edge[slot] = {PK_TAB_W{1'b0}};
+      end
+    end
+  endgenerate
 
   wire [CEN_F_IW-1:0] cen_full_word = tab_word[CEN_F_IW-1:0];
   wire [THR_F_IW-1:0] thr_full_word = tab_word[THR_F_IW-1:0];

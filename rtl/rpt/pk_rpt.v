@@ -322,12 +322,28 @@ module pk_rpt #(
   endgenerate
 
   localparam BIN_IW = $clog2(BINS);
+  localparam BIN_SLOTS = 1 << BIN_IW;
   localparam [PK_DEPTH_W-1:0] BIN_LIM = BINS[PK_DEPTH_W-1:0];
+
+  // Read through a power-of-two view whose spare slots are zero, so that no
+  // index of BIN_IW bits can pass the end of the histogram.
+  wire [PK_LEN_W-1:0] hist_read_view[0:BIN_SLOTS-1];
+
+  genvar slot;
+  generate
+    for (slot = 0; slot < BIN_SLOTS; slot = slot + 1) begin : g_hist_view
+      if (slot < BINS) begin : g_bin
+        assign hist_read_view[slot] = hist_read_q[slot];
+      end else begin : g_spare
+        assign hist_read_view[slot] = {PK_LEN_W{1'b0}};
+      end
+    end
+  endgenerate
 
   wire [BIN_IW-1:0] hist_bin_index = csr_hist_bin[BIN_IW-1:0];
   wire hist_bin_valid = (csr_hist_bin < BIN_LIM);
   wire [PK_LEN_W-1:0] hist_bin_data =
-      hist_bin_valid ? hist_read_q[hist_bin_index] : {PK_LEN_W{1'b0}};
+      hist_bin_valid ? hist_read_view[hist_bin_index] : {PK_LEN_W{1'b0}};
 
   assign rpt_hist_data = {{(HIST_DATA_W - PK_LEN_W) {1'b0}}, hist_bin_data};
 
