@@ -33,6 +33,25 @@ pk_rpt        Decision port, records, FIFOs, per-sweep counts, histogram
 pk_csr        APB4 registers, shadow and active sets, counters, interrupt
 ============  =============================================================
 
+The register unit ``pk_csr`` only connects the four modules in the table
+below.
+
+=============  ============================================================
+Module         Contents
+=============  ============================================================
+pk_csr_apb     Address decode, range checks, access phase, write strobes
+               and read data
+pk_csr_cfg     Commit state machine, control, shadow and active
+               configuration, scalar constants
+pk_csr_tables  Shadow and active per-depth tables
+pk_csr_status  Event counters and interrupt
+=============  ============================================================
+
+No register array is read with an index that can pass its end. The shadow
+tables and the depth histogram are read through views of 2^n entries whose
+spare entries are zero, and the shadow scalar constants through one compare
+per slot. The elaboration check (``make elab``) fails on any such read.
+
 Shared include files are ``rtl/include/pk_defs.vh`` (formats, mode codes,
 flags and the latency figures) and ``rtl/include/pk_regs.vh`` (the register
 map). Every latency figure in ``pk_defs.vh`` is exact and independent of data,

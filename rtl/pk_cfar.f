@@ -25,5 +25,8 @@ rtl/exc/pk_exc_sub.v
 rtl/exc/pk_exc.v
 rtl/rpt/pk_rpt.v
 rtl/csr/pk_csr_tables.v
+rtl/csr/pk_csr_apb.v
+rtl/csr/pk_csr_cfg.v
+rtl/csr/pk_csr_status.v
 rtl/csr/pk_csr.v
 rtl/pk_cfar.v

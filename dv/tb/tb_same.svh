@@ -76,7 +76,7 @@ always @(posedge clk) begin
     if (dut.win_take) ev_mark(EV_TAKE);
     if (dut.ing_group_start) ev_mark(EV_GSTART);
     if (dut.rpt_sweep_done) ev_mark(EV_DONE);
-    if (dut.u_csr.commit_copy_det) ev_mark(EV_COPY);
+    if (dut.u_csr.u_cfg.commit_copy_det) ev_mark(EV_COPY);
     if (dut.u_ing.ing_hdr_s0) ev_mark(EV_ING_HDR);
     if (dec_valid && dec_first) ev_mark(EV_DEC_FIRST);
     if (dec_valid && dec_last) ev_mark(EV_DEC_LAST);
@@ -85,8 +85,8 @@ always @(posedge clk) begin
       hdr_time = timebase;
     end
     for (int i = 0; i < 7; i++) begin
-      if (dut.u_csr.cnt_evt[i]) ev_mark(EV_CNT + i);
-      if (dut.u_csr.irq_evt[i]) ev_mark(EV_IRQ + i);
+      if (dut.u_csr.u_status.cnt_evt[i]) ev_mark(EV_CNT + i);
+      if (dut.u_csr.u_status.irq_evt[i]) ev_mark(EV_IRQ + i);
     end
   end
   if (rst_n && s_axis_tready) ready_parity = int'(cycle[0]);
