@@ -39,9 +39,15 @@ SIM_TOOL_CHECK  := command -v poppy >/dev/null
 # -----------------------------------------------------------------------------
 # Elaboration check: latches, loops, undriven and multiply driven nets
 # -----------------------------------------------------------------------------
+# gatesyn only warns of a read that can pass the end of an array (SV-276),
+# whose value then differs between simulation and netlist, so the check also
+# fails on that message.
 # $(call elab_run,TOP,SOURCES,PARAMS)
-elab_run = gatesyn lint --top $(1) --rules chip --no-latches --check-all \
-           --portable $(3) $(2)
+elab_run = log=$$(gatesyn lint --top $(1) --rules chip --no-latches --check-all \
+           --portable $(3) $(2) 2>&1); status=$$?; printf '%s\n' "$$log"; \
+           if printf '%s\n' "$$log" | grep -q '\[SV-276\]'; then \
+               echo "elab: a read can pass the end of an array (SV-276)"; exit 1; \
+           fi; test $$status -eq 0
 
 # -----------------------------------------------------------------------------
 # Synthesis at the slow corner with the SRAM macros
