@@ -8,6 +8,7 @@ SYN_DIR := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
 
 PNR_TOP     ?= pk_ing
 PNR_NETLIST ?= $(error PNR_NETLIST must name the synthesized netlist)
+PDK_ROOT    ?= $(error PDK_ROOT must name the folder of the IHP SG13G2 kit)
 
 export DESIGN_NAME         = $(PNR_TOP)
 export DESIGN_NICKNAME     = $(PNR_TOP)
@@ -18,8 +19,11 @@ export SDC_FILE            = $(SYN_DIR)/pk_cfar.sdc
 # -----------------------------------------------------------------------------
 # Corners and SRAM macros
 # -----------------------------------------------------------------------------
-SRAM_DIR   = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
-SRAM_CELLS = RM_IHPSG13_1P_4096x16_c3_bm_bist RM_IHPSG13_1P_4096x8_c3_bm_bist
+# Every corner times with the kit's Liberty files, the ones synthesis reads,
+# in place of the older copies in the flow's platform folder.
+CELL_LIB_DIR = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/lib
+SRAM_DIR     = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
+SRAM_CELLS   = RM_IHPSG13_1P_4096x16_c3_bm_bist RM_IHPSG13_1P_4096x8_c3_bm_bist
 
 export CORNERS              = slow fast
 export ADDITIONAL_LEFS      = $(foreach m,$(SRAM_CELLS),$(SRAM_DIR)/lef/$(m).lef)
@@ -27,6 +31,10 @@ export ADDITIONAL_SLOW_LIBS = $(foreach m,$(SRAM_CELLS),$(SRAM_DIR)/lib/$(m)_slo
 export ADDITIONAL_FAST_LIBS = $(foreach m,$(SRAM_CELLS),$(SRAM_DIR)/lib/$(m)_fast_1p32V_m55C.lib)
 export ADDITIONAL_TYP_LIBS  = $(foreach m,$(SRAM_CELLS),$(SRAM_DIR)/lib/$(m)_typ_1p20V_25C.lib)
 export ADDITIONAL_GDS       = $(foreach m,$(SRAM_CELLS),$(SRAM_DIR)/gds/$(m).gds)
+
+export SLOW_LIB_FILES       = $(CELL_LIB_DIR)/sg13g2_stdcell_slow_1p08V_125C.lib $(ADDITIONAL_SLOW_LIBS)
+export FAST_LIB_FILES       = $(CELL_LIB_DIR)/sg13g2_stdcell_fast_1p32V_m40C.lib $(ADDITIONAL_FAST_LIBS)
+export TYP_LIB_FILES        = $(CELL_LIB_DIR)/sg13g2_stdcell_typ_1p20V_25C.lib $(ADDITIONAL_TYP_LIBS)
 
 export HOLD_SLACK_MARGIN    = 0.2
 
