@@ -2,9 +2,10 @@
 # corner_slack.tcl : laypnr setup and hold slack per corner
 # =============================================================================
 # Run as `laypnr -exit corner_slack.tcl` with CORNER_LOGS and CORNER_RESULTS
-# naming the flow's log and result folders of one layout, and CORNER_OUT the
-# file to write. The flow's final report gives only the worst slack over all
-# corners, so the routed design is timed again here one corner at a time.
+# naming the flow's log and result folders of one layout, CORNER_OUT the file
+# to write, and CORNER_LIBS_<corner> the Liberty files of each corner. The
+# flow's final report gives only the worst slack over all corners, so the
+# routed design is timed again here one corner at a time.
 
 foreach name {CORNER_LOGS CORNER_RESULTS CORNER_OUT} {
     if {![info exists ::env($name)]} {
@@ -16,7 +17,7 @@ set logs    $::env(CORNER_LOGS)
 set results $::env(CORNER_RESULTS)
 
 # -----------------------------------------------------------------------------
-# Libraries as the flow's final report read them
+# Libraries, the same as the flow's final report read
 # -----------------------------------------------------------------------------
 set channel [open [file join $logs 6_report.log] r]
 set text [read $channel]
@@ -27,16 +28,35 @@ foreach {line corner lib} [regexp -all -inline -line {^read_liberty -corner (\S+
     if {[lsearch -exact $corners $corner] < 0} {
         lappend corners $corner
     }
-    lappend libs($corner) $lib
+    lappend flow_libs($corner) [file normalize $lib]
 }
 if {[llength $corners] == 0} {
     puts stderr "corner_slack.tcl: no corner libraries in $logs/6_report.log"
     exit 1
 }
 
+# A layout repaired against other libraries than the given ones fails here.
+foreach corner $corners {
+    if {![info exists ::env(CORNER_LIBS_$corner)]} {
+        puts stderr "corner_slack.tcl: CORNER_LIBS_$corner not set"
+        exit 2
+    }
+    set libs($corner) {}
+    foreach lib $::env(CORNER_LIBS_$corner) {
+        lappend libs($corner) [file normalize $lib]
+    }
+    if {[lsort $libs($corner)] ne [lsort $flow_libs($corner)]} {
+        puts stderr "corner_slack.tcl: the flow read other $corner libraries than given"
+        puts stderr "  flow:  [join [lsort $flow_libs($corner)] "\n         "]"
+        puts stderr "  given: [join [lsort $libs($corner)] "\n         "]"
+        exit 1
+    }
+}
+
 define_corners {*}$corners
 foreach corner $corners {
     foreach lib $libs($corner) {
+        puts "corner $corner library $lib"
         read_liberty -corner $corner $lib
     }
 }

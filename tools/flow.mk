@@ -73,26 +73,35 @@ EQ_LIBS     := $(IHP_SLOW_LIB) $(IHP_SRAM_SLOW)
 # The flow's own make must not see this make's command-line variables. The
 # call changes folder, so run it in a subshell.
 # $(call pnr_flow,TOP,NETLIST,WORK)
-pnr_flow = mkdir -p $(3) && cd $(3) && env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL \
+pnr_flow = mkdir -p $(3) && cd $(3) && env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL PDK_ROOT=$(PDK_ROOT) \
            make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) \
            PNR_TOP=$(1) PNR_NETLIST=$(abspath $(2)) OPENROAD_EXE=$(LAYPNR) \
            NUM_CORES=$(NPROC) WORK_HOME=$(abspath $(3)) >flow.log 2>&1 \
            || { tail -n 20 $(abspath $(3))/flow.log; echo "layout of $(1) failed, see $(3)/flow.log"; exit 1; }
 
 # eqcheck wants its inputs one folder below its working folder, without
-# links. The call changes folder, so run it in a subshell.
+# links. The proof is strict: an unknown value of the reference must match
+# whatever it holds (golden_x: free), and a reference that holds one at all
+# fails, with its sources listed by ref_x.py. The proof still runs then, so
+# its own verdict is in the log too.
 # $(call eq_run,TOP,ROUTED,STAGES,EQDIR)
 eq_run = rm -rf $(4) && mkdir -p $(4)/in && cp $(2) $(4)/in/net.v && cp -r $(3) $(4)/in/stages \
          && gatesyn ref --top $(1) $(foreach l,$(EQ_LIBS),--lib $(l)) -D PK_USE_MACROS -I rtl/include \
-            --findings $(4)/in/ref.findings -o $(4)/in/ref.v $(UNIT_SOURCES) rtl/pk_cfar.v >$(4)/ref.log 2>&1 \
-         && { x=free; grep -Eq '^(x|undriven|full_case|parallel_case) ' $(4)/in/ref.findings && x=dont_care; \
-              printf '%s\n' "input_paths:" "  - ['in/ref.v', 'in/ref.v.boxes']" "  - ['in/net.v', 'in/ref.v.boxes']" \
-                "verilog_design1_top: '$(1)'" "verilog_design2_top: '$(1)'" \
-                "liberty_files: [$(subst $(eval) ,$(comma) ,$(foreach l,$(EQ_LIBS),'$(l)'))]" \
-                "mode: replace" "golden_x: $$x" "coarse_cells: true" "clock: ['clk']" \
-                "hints: ['in/stages']" "budget_wall_s: 1800" "report_json: report.json" >$(4)/job.yaml; } \
-         && cd $(4) && eqcheck --config job.yaml >eqcheck.log 2>&1 \
-         || { tail -n 5 $(4)/eqcheck.log; echo "equivalence of $(1) not proved, see $(4)"; exit 1; }
+            --findings $(4)/in/ref.findings --json $(4)/in/ref.json -o $(4)/in/ref.v \
+            $(UNIT_SOURCES) rtl/pk_cfar.v >$(4)/ref.log 2>&1 \
+         || { tail -n 5 $(4)/ref.log; echo "reference of $(1) not written, see $(4)/ref.log"; exit 1; }; \
+         printf '%s\n' "input_paths:" "  - ['in/ref.v', 'in/ref.v.boxes']" "  - ['in/net.v', 'in/ref.v.boxes']" \
+           "verilog_design1_top: '$(1)'" "verilog_design2_top: '$(1)'" \
+           "liberty_files: [$(subst $(eval) ,$(comma) ,$(foreach l,$(EQ_LIBS),'$(l)'))]" \
+           "mode: replace" "golden_x: free" "coarse_cells: true" "clock: ['clk']" \
+           "hints: ['in/stages']" "budget_wall_s: 1800" "report_json: report.json" >$(4)/job.yaml; \
+         ( cd $(4) && eqcheck --config job.yaml >eqcheck.log 2>&1 ); proof=$$?; \
+         python3 $(TOOLS_DIR)/ref_x.py $(4)/in/ref.findings $(4)/in/ref.json >$(4)/x_sources.txt 2>&1; unknown=$$?; \
+         { echo "$(1) eqcheck exit $$proof"; echo "$(1) unknown-value check exit $$unknown"; sed 's/^/$(1) /' $(4)/x_sources.txt; } >$(4)/verdict.txt; \
+         status=0; \
+         if [ $$unknown -ne 0 ]; then sed 's/^/$(1) /' $(4)/x_sources.txt; echo "reference of $(1) holds unknown values, see $(4)/x_sources.txt"; status=1; fi; \
+         if [ $$proof -ne 0 ]; then tail -n 5 $(4)/eqcheck.log; echo "equivalence of $(1) not proved (eqcheck exit $$proof), see $(4)"; status=1; fi; \
+         exit $$status
 
 comma := ,
 
@@ -117,16 +126,20 @@ $(PNR_DIR)/%/layout.txt: $(PNR_DIR)/%/layout.stamp $(TOOLS_DIR)/corner_slack.tcl
 	@python3 $(TOOLS_DIR)/pnr_check.py $(PNR_DIR)/$*/logs/ihp-sg13g2/$*/base $(PNR_DIR)/$*/corners.txt >$@.new \
 	    || { cat $@.new; exit 1; }
 	@mv $@.new $@
+	@cat $@
 
-$(PNR_DIR)/%/signoff.txt: $(PNR_DIR)/%/layout.txt
+$(PNR_DIR)/%/signoff.txt: $(PNR_DIR)/%/layout.txt $(TOOLS_DIR)/ref_x.py
 	@rm -f $@
-	@start=$$(date +%s); ( $(call eq_run,$*,$(PNR_DIR)/$*/results/ihp-sg13g2/$*/base/6_final.v,$(UNIT_DIR)/$*.stages,$(abspath $(PNR_DIR)/$*/eq)) ) || exit 1; \
-	    echo "eqcheck_s $$(( $$(date +%s) - start ))" >$(PNR_DIR)/$*/eq.stamp
-	@{ cat $<; echo "$* routed netlist equivalent to the RTL, $$(cat $(PNR_DIR)/$*/layout.stamp) $$(cat $(PNR_DIR)/$*/eq.stamp)"; } >$@
+	@start=$$(date +%s); ( $(call eq_run,$*,$(PNR_DIR)/$*/results/ihp-sg13g2/$*/base/6_final.v,$(UNIT_DIR)/$*.stages,$(abspath $(PNR_DIR)/$*/eq)) ); \
+	    status=$$?; echo "eqcheck_s $$(( $$(date +%s) - start ))" >$(PNR_DIR)/$*/eq.stamp; exit $$status
+	@{ cat $<; echo "$* routed netlist equivalent to the RTL, no unknown value in its reference," \
+	    "$$(cat $(PNR_DIR)/$*/layout.stamp) $$(cat $(PNR_DIR)/$*/eq.stamp)"; } >$@
 
-# laypnr times the routed design again at each corner of the flow.
+# laypnr times the routed design again at each corner of the flow, with the
+# kit's Liberty files that synthesis reads, and fails if the flow read others.
 # $(call corner_run,LOGS,RESULTS,OUT)
 corner_run = CORNER_LOGS=$(abspath $(1)) CORNER_RESULTS=$(abspath $(2)) CORNER_OUT=$(abspath $(3)) \
+             CORNER_LIBS_slow="$(IHP_SLOW_LIB) $(IHP_SRAM_SLOW)" CORNER_LIBS_fast="$(IHP_FAST_LIB) $(IHP_SRAM_FAST)" \
              $(LAYPNR) -exit $(TOOLS_DIR)/corner_slack.tcl >$(3:.txt=.log) 2>&1 \
              || { tail -n 5 $(3:.txt=.log); echo "corner timing failed, see $(3:.txt=.log)"; exit 1; }
 
