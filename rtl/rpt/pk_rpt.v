@@ -419,6 +419,31 @@ module pk_rpt #(
     end
   end
 
+  // A push and a merge never meet, so the entry written by either takes one
+  // explicit slot and value. Left implicit, the two exclusive writes become a
+  // parallel mux with an unknown default in the reference of the equivalence
+  // check.
+  wire sum_wr_en = sum_push || sum_merge;
+  wire [SUM_PTR_W-1:0] sum_wr_slot = sum_merge ? sum_tail : sum_wr_ptr[SUM_PTR_W-1:0];
+  wire [PK_FLAGS_W-1:0] sum_tail_flags = sum_flags_q[sum_tail];
+  wire [LOST_W-1:0] sum_tail_lost = sum_lost_q[sum_tail];
+
+  reg [PK_FLAGS_W-1:0] sum_flags_nx;
+  reg [LOST_W-1:0] sum_lost_nx;
+
+  always @(*) begin
+    sum_flags_nx = sum_new_flags;
+    sum_lost_nx  = {LOST_W{1'b0}};
+    if (sum_merge) begin
+      sum_flags_nx = sum_tail_flags | sum_new_flags |
+          ({{(PK_FLAGS_W - 1) {1'b0}}, 1'b1} << PK_FLAG_MERGED);
+      sum_lost_nx = sum_tail_lost;
+      if (sum_tail_lost != LOST_MAX) begin
+        sum_lost_nx = sum_tail_lost + 1'b1;
+      end
+    end
+  end
+
   // Entries are written before they are read, so they carry no reset.
   always @(posedge clk) begin
     if (sum_push) begin
@@ -428,15 +453,11 @@ module pk_rpt #(
       sum_cells_q[sum_wr_ptr[SUM_PTR_W-1:0]] <= cnt_cells_nx;
       sum_dets_q[sum_wr_ptr[SUM_PTR_W-1:0]]  <= cnt_dets_nx;
       sum_drops_q[sum_wr_ptr[SUM_PTR_W-1:0]] <= cnt_drops_nx;
-      sum_flags_q[sum_wr_ptr[SUM_PTR_W-1:0]] <= sum_new_flags;
-      sum_lost_q[sum_wr_ptr[SUM_PTR_W-1:0]]  <= {LOST_W{1'b0}};
       sum_mark_q[sum_wr_ptr[SUM_PTR_W-1:0]]  <= sum_new_mark;
-    end else if (sum_merge) begin
-      sum_flags_q[sum_tail] <= sum_flags_q[sum_tail] | sum_new_flags |
-          ({{(PK_FLAGS_W - 1) {1'b0}}, 1'b1} << PK_FLAG_MERGED);
-      if (sum_lost_q[sum_tail] != LOST_MAX) begin
-        sum_lost_q[sum_tail] <= sum_lost_q[sum_tail] + 1'b1;
-      end
+    end
+    if (sum_wr_en) begin
+      sum_flags_q[sum_wr_slot] <= sum_flags_nx;
+      sum_lost_q[sum_wr_slot]  <= sum_lost_nx;
     end
   end
 
