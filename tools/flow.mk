@@ -80,16 +80,19 @@ pnr_flow = mkdir -p $(3) && cd $(3) && env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL \
            || { tail -n 20 $(abspath $(3))/flow.log; echo "layout of $(1) failed, see $(3)/flow.log"; exit 1; }
 
 # eqcheck wants its inputs one folder below its working folder, without
-# links. The call changes folder, so run it in a subshell.
+# links. The call changes folder, so run it in a subshell. The proof is
+# strict (golden_x free), so a reference that still holds an x, z, undriven
+# net or case pragma fails before eqcheck runs.
 # $(call eq_run,TOP,ROUTED,STAGES,EQDIR)
 eq_run = rm -rf $(4) && mkdir -p $(4)/in && cp $(2) $(4)/in/net.v && cp -r $(3) $(4)/in/stages \
          && gatesyn ref --top $(1) $(foreach l,$(EQ_LIBS),--lib $(l)) -D PK_USE_MACROS -I rtl/include \
             --findings $(4)/in/ref.findings -o $(4)/in/ref.v $(UNIT_SOURCES) rtl/pk_cfar.v >$(4)/ref.log 2>&1 \
-         && { x=free; grep -Eq '^(x|undriven|full_case|parallel_case) ' $(4)/in/ref.findings && x=dont_care; \
+         && { ! grep -E '^(x|z|undriven|full_case|parallel_case) ' $(4)/in/ref.findings \
+              || { echo "reference of $(1) holds unknown values, see $(4)/in/ref.findings"; exit 1; }; \
               printf '%s\n' "input_paths:" "  - ['in/ref.v', 'in/ref.v.boxes']" "  - ['in/net.v', 'in/ref.v.boxes']" \
                 "verilog_design1_top: '$(1)'" "verilog_design2_top: '$(1)'" \
                 "liberty_files: [$(subst $(eval) ,$(comma) ,$(foreach l,$(EQ_LIBS),'$(l)'))]" \
-                "mode: replace" "golden_x: $$x" "coarse_cells: true" "clock: ['clk']" \
+                "mode: replace" "golden_x: free" "coarse_cells: true" "clock: ['clk']" \
                 "hints: ['in/stages']" "budget_wall_s: 1800" "report_json: report.json" >$(4)/job.yaml; } \
          && cd $(4) && eqcheck --config job.yaml >eqcheck.log 2>&1 \
          || { tail -n 5 $(4)/eqcheck.log; echo "equivalence of $(1) not proved, see $(4)"; exit 1; }
