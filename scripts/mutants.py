@@ -4,9 +4,10 @@
 # =============================================================================
 """Draw one-line faults into dv/mutants/mutants.tsv, or run the table.
 
-draw: lines are drawn with shuf from the RTL, half from control logic and
-half from datapath logic, and each gets the first operator of a fixed list
-that applies to it. Rows are only ever appended.
+draw: lines are drawn with shuf from the RTL, or from the units that --units
+names, half from control logic and half from datapath logic, and each gets
+the first operator of a fixed list that applies to it. Rows are only ever
+appended.
 
 run: every row is applied to a copy of the repository's rtl/ folder and its
 test is run against that copy. A row is killed when the test fails.
@@ -71,11 +72,13 @@ def test_for(path):
     return TOP_TEST
 
 
-def rtl_files():
+def rtl_files(units=None):
     files = []
     for unit in sorted(os.listdir("rtl")):
         path = os.path.join("rtl", unit)
         if not os.path.isdir(path) or unit == "include":
+            continue
+        if units and unit not in units:
             continue
         for name in sorted(os.listdir(path)):
             full = os.path.join(path, name)
@@ -95,9 +98,9 @@ def operator_for(text, start):
     return None, None
 
 
-def candidates():
+def candidates(units=None):
     pools = {"control": [], "data": []}
-    for unit, path in rtl_files():
+    for unit, path in rtl_files(units):
         for number, text in enumerate(open(path), start=1):
             body = text.split("//")[0].rstrip()
             if not body.strip() or SKIP.search(body):
@@ -151,7 +154,12 @@ def read_table():
 def draw(args):
     rows = read_table()
     taken = {(row["file"], row["line"]) for row in rows}
-    pools = candidates()
+    units = [unit for unit in args.units.split(",") if unit]
+    known = {unit for unit, _ in rtl_files()}
+    unknown = [unit for unit in units if unit not in known]
+    if unknown:
+        sys.exit(f"draw: no RTL folder for unit {', '.join(unknown)}")
+    pools = candidates(units)
     new_rows = []
     for kind in args.kinds.split(","):
         pool = [c for c in pools[kind]
