@@ -22,11 +22,18 @@ IHP_SRAM_MODELS := $(IHP_SRAM_V)/RM_IHPSG13_1P_4096x16_c3_bm_bist.v \
 # -----------------------------------------------------------------------------
 # Simulator
 # -----------------------------------------------------------------------------
+# Runs go side by side, so each simulates on one thread. Poppy keys its
+# compile cache by sources and options and checks the sources on every run,
+# so runs of one build share a compile and an edited file is compiled again.
+SIM_THREADS     ?= 1
+SIM_CACHE       ?= $(BUILD_DIR)/sim-cache
+SIM_OPTIONS     = --timescale 1ns/1ps --threads $(SIM_THREADS) --cache $(SIM_CACHE)
+
 # $(call sim_run,SOURCES,TOP,SEED,PLUSARGS)
-sim_run = poppy sim --timescale 1ns/1ps $(1) --top $(2) --seed $(3) $(4)
+sim_run = poppy sim $(SIM_OPTIONS) $(1) --top $(2) --seed $(3) $(4)
 
 # $(call sim_run_random,SOURCES,TOP,SEED,PLUSARGS,MODULE)
-sim_run_random = poppy sim --timescale 1ns/1ps $(1) --top $(2) --seed $(3) \
+sim_run_random = poppy sim $(SIM_OPTIONS) $(1) --top $(2) --seed $(3) \
                  --two-state=random:$(3) --two-state-module $(5) $(4)
 
 # A netlist runs without its cells' timing, on the functional SRAM models.
