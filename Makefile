@@ -12,6 +12,10 @@ RTL_F        := rtl/pk_cfar.f
 TOP          := pk_cfar
 SMALL_PARAMS := WIN_MAX=8 BUF_DEPTH=32
 
+# Verilator builds draw on make's job server when make runs with -j, and
+# otherwise compile on every core.
+VL_BUILD_JOBS = $(if $(filter -j%,$(MAKEFLAGS)),,--build-jobs 0)
+
 include tools/tools.mk
 include tools/flow.mk
 include dv/unit/log2/log2.mk

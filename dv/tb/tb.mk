@@ -3,22 +3,26 @@
 # =============================================================================
 # Every run goes through run_case.sh, which passes it only on exit status 0
 # and a final "TB PASS" line. The simulator runs come from sim_run and
-# sim_run_random in the tools include.
+# sim_run_random in the tools include. Each run is a make target of its own,
+# so make -j runs them side by side.
 
 BUILD_DIR     ?= build
 PYTHON        ?= python3
 VERILATOR     ?= verilator
-SIM_VERILATOR ?= $(VERILATOR) --binary --timing --assert --build-jobs 0
+SIM_VERILATOR ?= $(VERILATOR) --binary --timing --assert
 # The checkers look back up to 16 cycles with $$past and compare narrow
 # counters with integer constants. The RTL itself is linted with -Wall.
 TB_VLT_WAIVE  := -Wno-TICKCOUNT -Wno-WIDTHEXPAND
 RTL_F         ?= rtl/pk_cfar.f
 
-TB_DIR      := dv/tb
-TB_OUT      := $(BUILD_DIR)/tb
-TB_CASE_DIR := $(TB_OUT)/cases
-TB_LOG_DIR  := $(TB_OUT)/logs
-TB_SEED     ?= 1
+TB_DIR        := dv/tb
+TB_OUT        := $(BUILD_DIR)/tb
+TB_CASE_DIR   := $(TB_OUT)/cases
+TB_LOG_DIR    := $(TB_OUT)/logs
+TB_RUN_DIR    := $(TB_OUT)/runs
+TB_TIMING_DIR := $(TB_OUT)/timing
+TB_VL_BINS    := $(TB_OUT)/vl1/Vtb $(TB_OUT)/vl4/Vtb
+TB_SEED       ?= 1
 
 # -----------------------------------------------------------------------------
 # Selection
@@ -40,14 +44,15 @@ TB_SOURCES := $(wildcard $(TB_DIR)/*.sv $(TB_DIR)/*.svh dv/checkers/*.sv) $(TB_D
               $(wildcard dv/checkers/*.f rtl/*.v rtl/*/*.v rtl/include/*.vh) $(RTL_F)
 TB_MODEL   := $(wildcard dv/model/*.py dv/model/pkmodel/*.py)
 
-.PHONY: test-top test-case timing tb-cases tb-build
+.PHONY: test-top test-case timing tb-cases tb-build FORCE
 
 # -----------------------------------------------------------------------------
 # Builds and cases
 # -----------------------------------------------------------------------------
 # One Verilator binary per instance count, 1 or 4.
 $(TB_OUT)/vl%/Vtb: $(TB_SOURCES)
-	$(SIM_VERILATOR) $(TB_VLT_WAIVE) -Mdir $(TB_OUT)/vl$* -f $(RTL_F) -f $(TB_DIR)/tb.f --top-module tb \
+	@mkdir -p $(TB_OUT)
+	+$(SIM_VERILATOR) $(VL_BUILD_JOBS) $(TB_VLT_WAIVE) -Mdir $(TB_OUT)/vl$* -f $(RTL_F) -f $(TB_DIR)/tb.f --top-module tb \
 	    -GINSTANCES=$* --x-assign unique --x-initial unique -o Vtb >$(TB_OUT)/vl$*.log 2>&1 \
 	    || { tail -n 20 $(TB_OUT)/vl$*.log; exit 1; }
 
@@ -63,50 +68,70 @@ tb-cases: $(foreach c,$(TB_CASES),$(TB_CASE_DIR)/$(c).stamp)
 # -----------------------------------------------------------------------------
 # One run
 # -----------------------------------------------------------------------------
-# $(call tb_one,SIM,TEST,CASE,RANDOM,PLUSARGS) with SIM verilator or sim and
-# RANDOM empty or "_random" for a random initial state in pk_cfar.
+# $(call tb_one,SIM,TEST,CASE,RANDOM,PLUSARGS,LOG) with SIM verilator or sim
+# and RANDOM empty or "_random" for a random initial state in pk_cfar.
 tb_one = dir=$(TB_CASE_DIR)/$(3); \
     inst=$$(awk '$$1 == "instances" { print $$2 }' $$dir/params.txt); \
     plus="+case=$$dir +seed=$(TB_SEED) +test=$(2) $(5)"; \
-    log=$(TB_LOG_DIR)/$(1)$(4)_$(2)_$(3).log; \
     printf '%-17s ' "$(1)$(4)"; \
     if [ "$(1)" = verilator ]; then \
         $(MAKE) -f $(firstword $(MAKEFILE_LIST)) --no-print-directory -s $(TB_OUT)/vl$$inst/Vtb && \
-        $(TB_DIR)/run_case.sh $$log $(TB_OUT)/vl$$inst/Vtb $$plus +verilator+seed+$(TB_SEED) \
+        $(TB_DIR)/run_case.sh $(6) $(TB_OUT)/vl$$inst/Vtb $$plus +verilator+seed+$(TB_SEED) \
             +verilator+error+limit+20 $(if $(4),+verilator+rand+reset+2); \
     else \
-        $(TB_DIR)/run_case.sh $$log $(call $(if $(4),sim_run_random,sim_run),-f $(RTL_F) -f $(TB_DIR)/tb.f -GINSTANCES=$$inst,tb,$(TB_SEED),$$plus,pk_cfar); \
+        $(TB_DIR)/run_case.sh $(6) $(call $(if $(4),sim_run_random,sim_run),-f $(RTL_F) -f $(TB_DIR)/tb.f -GINSTANCES=$$inst,tb,$(TB_SEED),$$plus,pk_cfar); \
     fi
 
+# The lines of a run are printed in one piece, since runs go side by side,
+# and RESULT holds "pass" only when the run passed.
+# $(call tb_record,SIM,TEST,CASE,RANDOM,PLUSARGS,LOG,RESULT)
+tb_record = rm -f $(7); mkdir -p $(dir $(7)); \
+    out=$$({ $(call tb_one,$(1),$(2),$(3),$(4),$(5),$(6)); } 2>&1); status=$$?; \
+    printf '%s\n' "$$out"; \
+    [ $$status -ne 0 ] || echo pass >$(7)
+
+# A run's name is SIM[_random]/TEST/CASE.
+tb_sim  = $(firstword $(subst _, ,$(firstword $(subst /, ,$(1)))))
+tb_rand = $(findstring _random,$(firstword $(subst /, ,$(1))))
+tb_test = $(word 2,$(subst /, ,$(1)))
+tb_case = $(word 3,$(subst /, ,$(1)))
+
+# Pass count of a list of result files, every missing file a failure
+# $(call tb_count,NAME,RESULTS)
+tb_count = passed=$$(cat $(2) 2>/dev/null | grep -c '^pass$$'); \
+    echo "$(1): $$passed of $(words $(2)) runs passed"; \
+    [ $$passed -eq $(words $(2)) ]
+
 tb_sim_check = $(if $(filter sim,$(TB_SIMS) $(TB_TIMING_SIM)),$(if $(sim_run),,$(error sim_run is not defined, include the tools make file)))
+
+FORCE:
 
 # -----------------------------------------------------------------------------
 # Every case, the reset tests and random initial state
 # -----------------------------------------------------------------------------
-test-top: tb-cases $(if $(filter verilator,$(TB_SIMS)),tb-build)
+TB_RUNS := $(foreach c,$(TB_CASES),$(foreach s,$(TB_SIMS),$(s)/case/$(c))) \
+           $(foreach t,$(TB_RESET_TESTS),$(foreach s,$(TB_SIMS),$(s)/$(t)/$(TB_RESET_CASE))) \
+           $(foreach t,$(TB_SAME_TESTS),$(foreach s,$(TB_SIMS),$(s)/$(t)/$(TB_SAME_CASE))) \
+           $(foreach c,$(TB_RANDOM_CASES),$(foreach s,$(TB_SIMS),$(s)_random/case/$(c)))
+TB_RESULTS := $(patsubst %,$(TB_RUN_DIR)/%.result,$(TB_RUNS))
+
+$(TB_RESULTS): tb-cases FORCE
+$(filter $(TB_RUN_DIR)/verilator%,$(TB_RESULTS)): $(TB_VL_BINS)
+$(TB_RESULTS): $(TB_RUN_DIR)/%.result:
 	$(tb_sim_check)
-	@failed=0; runs=0; \
-	for c in $(TB_CASES); do for s in $(TB_SIMS); do \
-	    runs=$$((runs + 1)); { $(call tb_one,$${s},case,$${c},,); } || failed=$$((failed + 1)); \
-	done; done; \
-	for t in $(TB_RESET_TESTS); do for s in $(TB_SIMS); do \
-	    runs=$$((runs + 1)); { $(call tb_one,$${s},$${t},$(TB_RESET_CASE),,); } || failed=$$((failed + 1)); \
-	done; done; \
-	for t in $(TB_SAME_TESTS); do for s in $(TB_SIMS); do \
-	    runs=$$((runs + 1)); { $(call tb_one,$${s},$${t},$(TB_SAME_CASE),,); } || failed=$$((failed + 1)); \
-	done; done; \
-	for c in $(TB_RANDOM_CASES); do for s in $(TB_SIMS); do \
-	    runs=$$((runs + 1)); { $(call tb_one,$${s},case,$${c},_random,); } || failed=$$((failed + 1)); \
-	done; done; \
-	echo "test-top: $$((runs - failed)) of $$runs runs passed"; \
-	[ $$failed -eq 0 ]
+	@$(call tb_record,$(call tb_sim,$*),$(call tb_test,$*),$(call tb_case,$*),$(call tb_rand,$*),,$(TB_LOG_DIR)/$(subst /,_,$*).log,$@)
+
+test-top: $(TB_RESULTS)
+	@$(call tb_count,test-top,$(TB_RESULTS))
 
 # make test-case CASE=name [TEST=reset_input] [TB_SIMS=sim]
 test-case: $(TB_CASE_DIR)/$(CASE).stamp
 	$(tb_sim_check)
 	@$(if $(CASE),,echo "test-case: give CASE=name"; exit 1;) \
 	failed=0; \
-	for s in $(TB_SIMS); do { $(call tb_one,$${s},$(TEST),$(CASE),,); } || failed=1; done; \
+	for s in $(TB_SIMS); do \
+	    { $(call tb_one,$${s},$(TEST),$(CASE),,,$(TB_LOG_DIR)/$${s}_$(TEST)_$(CASE).log); } || failed=1; \
+	done; \
 	[ $$failed -eq 0 ]
 
 # -----------------------------------------------------------------------------
@@ -116,14 +141,18 @@ test-case: $(TB_CASE_DIR)/$(CASE).stamp
 # it bounds the time from the bank hand-over. The latency from that beat to
 # the first decision, and from a last decision to the next sweep's first, must
 # each be one value across every sweep and case.
-timing: $(foreach c,$(TB_TIMING_CASES),$(TB_CASE_DIR)/$(c).stamp) \
-        $(if $(filter verilator,$(TB_TIMING_SIM)),tb-build)
+TB_TIMING_RESULTS := $(patsubst %,$(TB_TIMING_DIR)/$(TB_TIMING_SIM)/case/%.result,$(TB_TIMING_CASES))
+TB_TIMING_LOGS    := $(patsubst %,$(TB_TIMING_DIR)/logs/$(TB_TIMING_SIM)_case_%.log,$(TB_TIMING_CASES))
+
+$(TB_TIMING_RESULTS): tb-cases FORCE $(if $(filter verilator,$(TB_TIMING_SIM)),$(TB_VL_BINS))
+$(TB_TIMING_RESULTS): $(TB_TIMING_DIR)/%.result:
 	$(tb_sim_check)
+	@$(call tb_record,$(call tb_sim,$*),$(call tb_test,$*),$(call tb_case,$*),,+sweep_budget=$(TB_SWEEP_BUDGET),$(TB_TIMING_DIR)/logs/$(subst /,_,$*).log,$@)
+
+timing: $(TB_TIMING_RESULTS)
 	@failed=0; \
-	for c in $(TB_TIMING_CASES); do \
-	    { $(call tb_one,$(TB_TIMING_SIM),case,$${c},,+sweep_budget=$(TB_SWEEP_BUDGET)); } || failed=1; \
-	done; \
-	logs="$(foreach c,$(TB_TIMING_CASES),$(TB_LOG_DIR)/$(TB_TIMING_SIM)_case_$(c).log)"; \
+	{ $(call tb_count,timing,$(TB_TIMING_RESULTS)); } || failed=1; \
+	logs="$(TB_TIMING_LOGS)"; \
 	awk -v budget=$(TB_SWEEP_BUDGET) ' \
 	    /^TIMING .* cells=4096 / { for (i = 3; i <= NF; i++) { split($$i, kv, "="); f[kv[1]] = kv[2] } \
 	        if (FILENAME ~ /_timing_4096\.log$$/) { full++; if (f["complete_to_last"] > worst) worst = f["complete_to_last"] } } \
