@@ -36,12 +36,14 @@ $(CEN_BUILD)/vectors_w$(CEN_SMALL)_%.txt: $(CEN_DIR)/gen_cen_vectors.py
 # full-size build and the smallest window the top can be built for
 $(CEN_BUILD)/obj/Vtb: $(CEN_SRCS) $(CEN_F)
 	@mkdir -p $(CEN_BUILD)
-	$(VERILATOR) --binary --timing --assert -Wno-lint -Wno-style -Wno-TICKCOUNT $(CEN_VFLAGS) \
+	+$(VERILATOR) --binary --timing --assert -Wno-lint -Wno-style -Wno-TICKCOUNT $(CEN_VFLAGS) \
+	    $(VL_BUILD_JOBS) \
 	    --Mdir $(CEN_BUILD)/obj --top-module tb -f $(CEN_F) -o Vtb
 
 $(CEN_BUILD)/obj_w$(CEN_SMALL)/Vtb: $(CEN_SRCS) $(CEN_F)
 	@mkdir -p $(CEN_BUILD)
-	$(VERILATOR) --binary --timing --assert -Wno-lint -Wno-style -Wno-TICKCOUNT $(CEN_VFLAGS) \
+	+$(VERILATOR) --binary --timing --assert -Wno-lint -Wno-style -Wno-TICKCOUNT $(CEN_VFLAGS) \
+	    $(VL_BUILD_JOBS) \
 	    -GWIN_MAX=$(CEN_SMALL) --Mdir $(CEN_BUILD)/obj_w$(CEN_SMALL) --top-module tb \
 	    -f $(CEN_F) -o Vtb
 

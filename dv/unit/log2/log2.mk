@@ -7,7 +7,7 @@
 BUILD_DIR     ?= build
 PYTHON        ?= python3
 VERILATOR     ?= verilator
-SIM_VERILATOR ?= $(VERILATOR) --binary --timing --assert --build-jobs 0
+SIM_VERILATOR ?= $(VERILATOR) --binary --timing --assert
 
 LOG2_DIR     := dv/unit/log2
 LOG2_OUT     := $(BUILD_DIR)/log2
@@ -24,7 +24,7 @@ test-log2-vectors:
 	$(PYTHON) $(LOG2_DIR)/gen_log2_vectors.py --out $(LOG2_VECTORS)
 
 test-log2-verilator: test-log2-vectors
-	$(SIM_VERILATOR) -Mdir $(LOG2_OUT)/verilator -f $(LOG2_DIR)/log2.f --top-module tb -o Vtb
+	+$(SIM_VERILATOR) $(VL_BUILD_JOBS) -Mdir $(LOG2_OUT)/verilator -f $(LOG2_DIR)/log2.f --top-module tb -o Vtb
 	$(LOG2_OUT)/verilator/Vtb +vectors=$(LOG2_VECTORS)
 
 test-log2-sim: test-log2-vectors

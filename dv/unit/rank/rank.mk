@@ -21,9 +21,12 @@ test-rank: test-rank-verilator test-rank-sim
 # -----------------------------------------------------------------------------
 # Verilator build, also used for coverage
 # -----------------------------------------------------------------------------
+# Compiled without optimisation. The sorter's C++ takes about five times as
+# long at -Os, far more than the runs gain, and every sorter mutant rebuilds it.
 $(RANK_BUILD)/obj/Vtb: $(RANK_SRCS) $(RANK_F)
 	@mkdir -p $(RANK_BUILD)
-	$(VERILATOR) --binary --timing --assert --timescale 1ns/1ps -Wno-lint -Wno-style \
+	+$(VERILATOR) --binary --timing --assert --timescale 1ns/1ps -Wno-lint -Wno-style \
+	    $(VL_BUILD_JOBS) -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
 	    --Mdir $(RANK_BUILD)/obj --top-module tb -f $(RANK_F) -o Vtb
 
 test-rank-verilator: $(RANK_BUILD)/obj/Vtb
