@@ -8,7 +8,6 @@
 BUILD_DIR ?= build
 PYTHON    ?= python3
 VERILATOR ?= verilator
-NPROC     ?= $(shell nproc)
 RTL_F     ?= rtl/pk_cfar.f
 
 COV_DIR     := dv/coverage
@@ -21,7 +20,7 @@ COV_EXCLUDE := $(COV_DIR)/exclusions.txt
 
 # Compiled without optimisation, since the C++ build takes far longer than
 # every run together.
-COV_VERILATOR := $(VERILATOR) --binary --timing --assert --build-jobs $(NPROC) \
+COV_VERILATOR  = $(VERILATOR) --binary --timing --assert $(VL_BUILD_JOBS) \
                  --coverage-line --coverage-user --output-split 4000 \
                  -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
@@ -42,37 +41,50 @@ COV_SAME_TESTS  ?= $(TB_SAME_TESTS)
 COV_SAME_CASE   ?= $(TB_SAME_CASE)
 COV_RANDOM      ?= $(TB_RANDOM_CASES)
 
-.PHONY: coverage coverage-build coverage-report
+.PHONY: coverage coverage-build coverage-report coverage-start
 
 # -----------------------------------------------------------------------------
 # Builds, one per instance count
 # -----------------------------------------------------------------------------
 $(COV_OUT)/vl%/Vtb: $(COV_SOURCES)
 	@mkdir -p $(COV_OUT)
-	$(COV_VERILATOR) $(COV_VLT_WAIVE) -Mdir $(COV_OUT)/vl$* -f $(RTL_F) -f dv/tb/tb.f \
+	+$(COV_VERILATOR) $(COV_VLT_WAIVE) -Mdir $(COV_OUT)/vl$* -f $(RTL_F) -f dv/tb/tb.f \
 	    dv/checkers/pk_cfar_cov.sv --top-module tb -GINSTANCES=$* \
 	    --x-assign unique --x-initial unique -o Vtb \
 	    >$(COV_OUT)/vl$*.log 2>&1 || { tail -n 20 $(COV_OUT)/vl$*.log; exit 1; }
 
 # The model writes the cases while the two builds compile.
-coverage-build:
-	@$(MAKE) -f $(firstword $(MAKEFILE_LIST)) --no-print-directory -j $(NPROC) \
-	    tb-cases $(COV_OUT)/vl1/Vtb $(COV_OUT)/vl4/Vtb
+coverage-build: tb-cases $(COV_OUT)/vl1/Vtb $(COV_OUT)/vl4/Vtb
 
 # -----------------------------------------------------------------------------
-# Runs in parallel, one coverage file each, then the report
+# Runs side by side, one coverage file each, then the report
 # -----------------------------------------------------------------------------
-coverage: coverage-build
+# $(call cov_run,NAME,CASE,TEST,RANDOM)
+define cov_run
+COV_RUNS += cov-run-$(1)
+.PHONY: cov-run-$(1)
+cov-run-$(1): coverage-start coverage-build
+	@$(COV_DIR)/run_cov.sh $(COV_OUT) $(1) $(TB_CASE_DIR)/$(2) $(3) $(COV_SEED) $(4)
+endef
+
+COV_RUNS :=
+$(foreach c,$(COV_CASES),$(eval $(call cov_run,$(c),$(c),case,)))
+$(foreach t,$(COV_RESET_TESTS),$(eval $(call cov_run,$(t),$(COV_RESET_CASE),$(t),)))
+$(foreach t,$(COV_SAME_TESTS),$(eval $(call cov_run,$(t),$(COV_SAME_CASE),$(t),)))
+$(foreach c,$(COV_RANDOM),$(eval $(call cov_run,$(c)_random,$(c),case,random)))
+
+coverage-start:
 	@rm -rf $(COV_OUT)/runs $(COV_OUT)/logs $(COV_OUT)/failed.txt
 	@mkdir -p $(COV_OUT)/runs $(COV_OUT)/logs
-	@{ for c in $(COV_CASES); do echo "$$c $(TB_CASE_DIR)/$$c case"; done; \
-	   for t in $(COV_RESET_TESTS); do echo "$$t $(TB_CASE_DIR)/$(COV_RESET_CASE) $$t"; done; \
-	   for t in $(COV_SAME_TESTS); do echo "$$t $(TB_CASE_DIR)/$(COV_SAME_CASE) $$t"; done; \
-	   for c in $(COV_RANDOM); do echo "$${c}_random $(TB_CASE_DIR)/$$c case random"; done; } \
-	 | xargs -P $(NPROC) -L 1 sh -c '$(COV_DIR)/run_cov.sh $(COV_OUT) "$$0" "$$1" "$$2" $(COV_SEED) $$3'
+
+# A run without its coverage file counts as failed, as does one in failed.txt.
+coverage: $(COV_RUNS)
 	@status=0; $(COV_REPORT) || status=1; \
-	if [ -s $(COV_OUT)/failed.txt ]; then \
-	    echo "coverage: runs failed: $$(tr '\n' ' ' <$(COV_OUT)/failed.txt)"; status=1; fi; \
+	missing=$$({ for r in $(patsubst cov-run-%,%,$(COV_RUNS)); do \
+	    [ -s $(COV_OUT)/runs/$$r.dat ] || echo $$r; done; \
+	    cat $(COV_OUT)/failed.txt 2>/dev/null; } | sort -u); \
+	if [ -n "$$missing" ]; then echo "coverage: runs failed: $$(echo $$missing)"; status=1; fi; \
+	echo "coverage: $$(( $(words $(COV_RUNS)) - $$(echo $$missing | wc -w) )) of $(words $(COV_RUNS)) runs passed"; \
 	exit $$status
 
 # the report alone, on the runs already made
