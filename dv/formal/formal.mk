@@ -13,6 +13,14 @@ FORMAL_SBY   := dv/formal
 
 .PHONY: formal formal-detector formal-ingest formal-report
 
+# One target per proof, so that make -j runs them side by side
+# $(call formal_proof,NAME,SBY_FILE,TASK)
+define formal_proof
+.PHONY: proof-$(1)
+proof-$(1):
+	@$(FORMAL_PROVE) $(1) $(FORMAL_SBY)/$(2) $(3) $(FORMAL_DIR)/$(subst -,_,$(1))
+endef
+
 formal: formal-rank formal-detector formal-ingest formal-report
 	@echo "formal: all proofs passed"
 
@@ -21,32 +29,29 @@ formal: formal-rank formal-detector formal-ingest formal-report
 # -----------------------------------------------------------------------------
 # The schedule and pipeline proofs are unbounded and meet at the slot beat,
 # so together they give the CUT read to decision latency of every sweep.
-formal-detector:
-	@$(FORMAL_PROVE) detector-schedule $(FORMAL_SBY)/detector/detector.sby seq_ind \
-	    $(FORMAL_DIR)/detector_schedule
-	@$(FORMAL_PROVE) detector-schedule-cover $(FORMAL_SBY)/detector/detector.sby seq_cover \
-	    $(FORMAL_DIR)/detector_schedule_cover
-	@$(FORMAL_PROVE) detector-pipeline $(FORMAL_SBY)/detector/detector.sby pipe \
-	    $(FORMAL_DIR)/detector_pipeline
-	@$(FORMAL_PROVE) detector-pipeline-cover $(FORMAL_SBY)/detector/detector.sby pipe_cover \
-	    $(FORMAL_DIR)/detector_pipeline_cover
-	@$(FORMAL_PROVE) detector-level $(FORMAL_SBY)/detector/detector.sby level_bmc \
-	    $(FORMAL_DIR)/detector_level
+$(eval $(call formal_proof,detector-schedule,detector/detector.sby,seq_ind))
+$(eval $(call formal_proof,detector-schedule-cover,detector/detector.sby,seq_cover))
+$(eval $(call formal_proof,detector-pipeline,detector/detector.sby,pipe))
+$(eval $(call formal_proof,detector-pipeline-cover,detector/detector.sby,pipe_cover))
+$(eval $(call formal_proof,detector-level,detector/detector.sby,level_bmc))
+
+formal-detector: proof-detector-schedule proof-detector-schedule-cover proof-detector-pipeline \
+                 proof-detector-pipeline-cover proof-detector-level
 
 # -----------------------------------------------------------------------------
 # Ingest: integration, bank ownership, hand-over
 # -----------------------------------------------------------------------------
-formal-ingest:
-	@$(FORMAL_PROVE) ingest $(FORMAL_SBY)/ingest/ingest.sby bmc $(FORMAL_DIR)/ingest
-	@$(FORMAL_PROVE) ingest-cover $(FORMAL_SBY)/ingest/ingest.sby cover $(FORMAL_DIR)/ingest_cover
+$(eval $(call formal_proof,ingest,ingest/ingest.sby,bmc))
+$(eval $(call formal_proof,ingest-cover,ingest/ingest.sby,cover))
+
+formal-ingest: proof-ingest proof-ingest-cover
 
 # -----------------------------------------------------------------------------
 # Reports: detection FIFO, summary queue, stream framing
 # -----------------------------------------------------------------------------
-formal-report:
-	@$(FORMAL_PROVE) report-frame $(FORMAL_SBY)/report/report.sby frame $(FORMAL_DIR)/report_frame
-	@$(FORMAL_PROVE) report-records $(FORMAL_SBY)/report/report.sby records \
-	    $(FORMAL_DIR)/report_records
-	@$(FORMAL_PROVE) report-summaries $(FORMAL_SBY)/report/report.sby summaries \
-	    $(FORMAL_DIR)/report_summaries
-	@$(FORMAL_PROVE) report-cover $(FORMAL_SBY)/report/report.sby cover $(FORMAL_DIR)/report_cover
+$(eval $(call formal_proof,report-frame,report/report.sby,frame))
+$(eval $(call formal_proof,report-records,report/report.sby,records))
+$(eval $(call formal_proof,report-summaries,report/report.sby,summaries))
+$(eval $(call formal_proof,report-cover,report/report.sby,cover))
+
+formal-report: proof-report-frame proof-report-records proof-report-summaries proof-report-cover

@@ -12,7 +12,7 @@ RANK_FORMAL_DIR := $(BUILD_DIR)/formal
 .PHONY: formal-rank formal-rank-bmc
 
 formal-rank:
-	sh dv/formal/prove.sh rank-prove dv/formal/rank/rank.sby prove $(RANK_FORMAL_DIR)/rank_prove
+	@sh dv/formal/prove.sh rank-prove dv/formal/rank/rank.sby prove $(RANK_FORMAL_DIR)/rank_prove
 
 formal-rank-bmc:
-	sh dv/formal/prove.sh rank-bmc dv/formal/rank/rank.sby bmc $(RANK_FORMAL_DIR)/rank_bmc
+	@sh dv/formal/prove.sh rank-bmc dv/formal/rank/rank.sby bmc $(RANK_FORMAL_DIR)/rank_bmc
