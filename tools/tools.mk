@@ -32,6 +32,10 @@ SIM_OPTIONS     = --timescale 1ns/1ps --threads $(SIM_THREADS) --cache $(SIM_CAC
 # $(call sim_run,SOURCES,TOP,SEED,PLUSARGS)
 sim_run = poppy sim $(SIM_OPTIONS) $(1) --top $(2) --seed $(3) $(4)
 
+# Compile and elaborate without a run, to tell a build error from a failure
+# $(call sim_build,SOURCES,TOP)
+sim_build = poppy sim $(SIM_OPTIONS) --lint-only $(1) --top $(2)
+
 # $(call sim_run_random,SOURCES,TOP,SEED,PLUSARGS,MODULE)
 sim_run_random = poppy sim $(SIM_OPTIONS) $(1) --top $(2) --seed $(3) \
                  --two-state=random:$(3) --two-state-module $(5) $(4)
