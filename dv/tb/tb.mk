@@ -44,7 +44,7 @@ TB_SOURCES := $(wildcard $(TB_DIR)/*.sv $(TB_DIR)/*.svh dv/checkers/*.sv) $(TB_D
               $(wildcard dv/checkers/*.f rtl/*.v rtl/*/*.v rtl/include/*.vh) $(RTL_F)
 TB_MODEL   := $(wildcard dv/model/*.py dv/model/pkmodel/*.py)
 
-.PHONY: test-top test-case timing tb-cases tb-build FORCE
+.PHONY: test-top test-top-build test-case timing tb-cases tb-build FORCE
 
 # -----------------------------------------------------------------------------
 # Builds and cases
@@ -57,6 +57,11 @@ $(TB_OUT)/vl%/Vtb: $(TB_SOURCES)
 	    || { tail -n 20 $(TB_OUT)/vl$*.log; exit 1; }
 
 tb-build: $(TB_OUT)/vl1/Vtb
+
+# Every build that test-top runs on, without a run
+test-top-build: $(if $(filter verilator,$(TB_SIMS)),$(TB_VL_BINS))
+	$(tb_sim_check)
+	$(if $(filter sim,$(TB_SIMS)),$(foreach n,1 4,$(call sim_build,-f $(RTL_F) -f $(TB_DIR)/tb.f -GINSTANCES=$(n),tb) &&) true)
 
 $(TB_CASE_DIR)/%.stamp: $(TB_MODEL)
 	rm -rf $(TB_CASE_DIR)/$* && mkdir -p $(TB_CASE_DIR)

@@ -20,7 +20,7 @@ CEN_VECS   := $(foreach seed,$(CEN_SEEDS),$(CEN_BUILD)/vectors_$(seed).txt)
 CEN_SMALL  := 8
 CEN_VECS_S := $(foreach seed,$(CEN_SEEDS),$(CEN_BUILD)/vectors_w$(CEN_SMALL)_$(seed).txt)
 
-.PHONY: test-cen test-cen-sim lint-cen
+.PHONY: test-cen test-cen-build test-cen-sim lint-cen
 
 # -----------------------------------------------------------------------------
 # Vectors and the compiled testbench
@@ -50,6 +50,8 @@ $(CEN_BUILD)/obj_w$(CEN_SMALL)/Vtb: $(CEN_SRCS) $(CEN_F)
 # -----------------------------------------------------------------------------
 # Targets
 # -----------------------------------------------------------------------------
+test-cen-build: $(CEN_BUILD)/obj/Vtb $(CEN_BUILD)/obj_w$(CEN_SMALL)/Vtb
+
 test-cen: $(CEN_BUILD)/obj/Vtb $(CEN_BUILD)/obj_w$(CEN_SMALL)/Vtb $(CEN_VECS) $(CEN_VECS_S)
 	@set -e; for seed in $(CEN_SEEDS); do \
 	    echo "cen: seed $$seed"; \

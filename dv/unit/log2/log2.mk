@@ -14,7 +14,7 @@ LOG2_OUT     := $(BUILD_DIR)/log2
 LOG2_VECTORS := $(LOG2_OUT)/log2_vectors.hex
 LOG2_SEED    ?= 1
 
-.PHONY: test-log2 test-log2-vectors test-log2-verilator test-log2-sim
+.PHONY: test-log2 test-log2-build test-log2-vectors test-log2-verilator test-log2-sim
 
 test-log2: test-log2-verilator test-log2-sim
 
@@ -23,8 +23,11 @@ test-log2-vectors:
 	mkdir -p $(LOG2_OUT)
 	$(PYTHON) $(LOG2_DIR)/gen_log2_vectors.py --out $(LOG2_VECTORS)
 
-test-log2-verilator: test-log2-vectors
+test-log2-build:
 	+$(SIM_VERILATOR) $(VL_BUILD_JOBS) -Mdir $(LOG2_OUT)/verilator -f $(LOG2_DIR)/log2.f --top-module tb -o Vtb
+	$(call sim_build,-f $(LOG2_DIR)/log2.f,tb)
+
+test-log2-verilator: test-log2-vectors test-log2-build
 	$(LOG2_OUT)/verilator/Vtb +vectors=$(LOG2_VECTORS)
 
 test-log2-sim: test-log2-vectors

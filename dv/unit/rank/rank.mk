@@ -14,7 +14,7 @@ RANK_SRCS   := $(filter-out +%,$(shell grep -v '^//' $(RANK_F))) rtl/include/pk_
 RANK_SEEDS  ?= 1 2 3
 RANK_SWEEPS ?= 40
 
-.PHONY: test-rank test-rank-verilator test-rank-sim lint-rank
+.PHONY: test-rank test-rank-build test-rank-verilator test-rank-sim lint-rank
 
 test-rank: test-rank-verilator test-rank-sim
 
@@ -28,6 +28,9 @@ $(RANK_BUILD)/obj/Vtb: $(RANK_SRCS) $(RANK_F)
 	+$(VERILATOR) --binary --timing --assert --timescale 1ns/1ps -Wno-lint -Wno-style \
 	    $(VL_BUILD_JOBS) -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
 	    --Mdir $(RANK_BUILD)/obj --top-module tb -f $(RANK_F) -o Vtb
+
+test-rank-build: $(RANK_BUILD)/obj/Vtb
+	$(call sim_build,-f $(RANK_F),tb)
 
 test-rank-verilator: $(RANK_BUILD)/obj/Vtb
 	@set -e; for seed in $(RANK_SEEDS); do \
