@@ -58,8 +58,8 @@ $(TB_OUT)/vl%/Vtb: $(TB_SOURCES)
 
 tb-build: $(TB_OUT)/vl1/Vtb
 
-# Every build that test-top runs on, without a run
-test-top-build: $(if $(filter verilator,$(TB_SIMS)),$(TB_VL_BINS))
+# Every case and build that test-top runs on, without a run
+test-top-build: tb-cases $(if $(filter verilator,$(TB_SIMS)),$(TB_VL_BINS))
 	$(tb_sim_check)
 	$(if $(filter sim,$(TB_SIMS)),$(foreach n,1 4,$(call sim_build,-f $(RTL_F) -f $(TB_DIR)/tb.f -GINSTANCES=$(n),tb) &&) true)
 
