@@ -8,16 +8,23 @@ draw: lines are drawn with shuf from the RTL, half from control logic and
 half from datapath logic, and each gets the first operator of a fixed list
 that applies to it. Rows are only ever appended.
 
-run: every row is applied to a copy of the repository's rtl/ folder and its
-test is run against that copy. A row is killed when the test fails.
+run: every row is applied to a copy of the repository's rtl/ folder, with a
+build folder of its own, and its test is run against that copy. Rows run side
+by side. A row is killed when its test fails, the testbench's cycle watchdog
+included. A row that does not build, whose line is gone or whose test runs
+past the wall-clock limit is not killed, and fails the run.
 """
 
 import argparse
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
+import tempfile
+import threading
+from concurrent.futures import ThreadPoolExecutor
 
 TABLE = "dv/mutants/mutants.tsv"
 HEADER = ["id", "unit", "file", "line", "class", "old", "new", "test", "waiver"]
@@ -186,7 +193,53 @@ def draw(args):
     print(f"drew {len(new_rows)} rows into {TABLE}")
 
 
-def run_one(row, root, build):
+class JobServer:
+    """Job slots shared with make, so that rows and the make runs inside them
+    never hold more slots than the calling make was given with -j. Without a
+    calling make, a job server of its own is made with `jobs` slots."""
+
+    def __init__(self, jobs, build):
+        found = re.search(r"--jobserver-auth=fifo:(\S+)", os.environ.get("MAKEFLAGS", ""))
+        if found:
+            path = found.group(1)
+        else:
+            path = os.path.join(tempfile.mkdtemp(dir=os.path.abspath(build)), "slots")
+            os.mkfifo(path)
+            os.environ["MAKEFLAGS"] = f"-j{jobs} --jobserver-auth=fifo:{path}"
+        self.fd = os.open(path, os.O_RDWR)
+        if not found:
+            os.write(self.fd, b"+" * (jobs - 1))
+        # the slot that this process already runs in
+        self.own = threading.Lock()
+
+    def take(self):
+        if self.own.acquire(blocking=False):
+            return None
+        return os.read(self.fd, 1)
+
+    def give(self, slot):
+        if slot is None:
+            self.own.release()
+        else:
+            os.write(self.fd, slot)
+
+
+def make_step(make, targets, out, timeout):
+    """Exit status of one make call, or None past the timeout. The call runs
+    in a process group of its own, so that a timeout ends its simulations."""
+    out.write(f"$ make {' '.join(targets)}\n")
+    out.flush()
+    step = subprocess.Popen(make + targets, stdout=out, stderr=subprocess.STDOUT,
+                            start_new_session=True)
+    try:
+        return step.wait(timeout=timeout)
+    except subprocess.TimeoutExpired:
+        os.killpg(step.pid, signal.SIGKILL)
+        step.wait()
+        return None
+
+
+def run_one(row, root, build, timeout):
     work = os.path.abspath(os.path.join(build, row["id"]))
     shutil.rmtree(work, ignore_errors=True)
     os.makedirs(work)
@@ -199,15 +252,21 @@ def run_one(row, root, build):
     if lines is None:
         return "line gone"
     open(target, "w").write("\n".join(lines))
-    log = os.path.join(work, "run.log")
-    make = ["make", "-C", work, f"BUILD_DIR={work}/build"]
-    with open(log, "w") as out:
-        if subprocess.run(make + ["lint-verilator"], stdout=out,
-                          stderr=subprocess.STDOUT).returncode != 0:
+
+    # build first, so that a build error is never taken for a kill
+    test, *settings = row["test"].split()
+    make = ["make", "-C", work, "--no-print-directory", f"BUILD_DIR={work}/build"] + settings
+    with open(os.path.join(work, "run.log"), "w") as out:
+        built = make_step(make, ["lint-verilator", f"{test}-build"], out, timeout)
+        if built is None:
+            return "timed out"
+        if built != 0:
             return "does not build"
-        test = subprocess.run(make + row["test"].split(), stdout=out,
-                              stderr=subprocess.STDOUT)
-    if test.returncode != 0:
+        status = make_step(make, [test], out, timeout)
+    if status is None:
+        return "timed out"
+    shutil.rmtree(os.path.join(work, "build"), ignore_errors=True)
+    if status != 0:
         return "killed"
     if row["waiver"].startswith("equivalent"):
         return "equivalent"
@@ -215,7 +274,6 @@ def run_one(row, root, build):
 
 
 def run(args):
-    from concurrent.futures import ThreadPoolExecutor
     rows = read_table()
     if args.ids:
         rows = [row for row in rows if row["id"] in args.ids.split(",")]
@@ -223,11 +281,22 @@ def run(args):
         rows = [row for row in rows if row["unit"] in args.units.split(",")]
     root = os.getcwd()
     os.makedirs(args.build, exist_ok=True)
+    slots = JobServer(args.jobs, args.build)
+
+    def one(row):
+        slot = slots.take()
+        try:
+            status = run_one(row, root, args.build, args.timeout)
+        except Exception as error:
+            status = f"error: {error}"
+        finally:
+            slots.give(slot)
+        print(f"{row['id']} {row['unit']:6s} {status:15s} {row['test']}", flush=True)
+        return status
+
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        statuses = list(pool.map(lambda row: run_one(row, root, args.build), rows))
+        statuses = list(pool.map(one, rows))
     results = list(zip(rows, statuses))
-    for row, status in results:
-        print(f"{row['id']} {row['unit']:6s} {status:15s} {row['test']}")
     with open(os.path.join(args.build, "report.txt"), "w") as handle:
         for row, status in results:
             handle.write(f"{row['id']}\t{row['unit']}\t{status}\t{row['test']}\n")
@@ -235,11 +304,14 @@ def run(args):
     survivors = sum(1 for _, s in results if s == "survived")
     waived = sum(1 for _, s in results if s == "waived")
     proved = sum(1 for _, s in results if s == "equivalent")
+    unbuilt = sum(1 for _, s in results if s == "does not build")
+    gone = sum(1 for _, s in results if s == "line gone")
+    late = sum(1 for _, s in results if s == "timed out")
+    broken = len(results) - killed - survivors - waived - proved - unbuilt - gone - late
     print(f"mutants: {killed} killed, {survivors} survived, {proved} equivalent, "
-          f"{waived} waived, "
-          f"{len(results) - killed - survivors - waived - proved} left the table, "
-          f"{len(results)} rows")
-    if survivors or waived > 2 or not results:
+          f"{waived} waived, {unbuilt} do not build, {gone} with the line gone, "
+          f"{late} timed out, {broken} could not run, {len(results)} rows")
+    if survivors or waived > 2 or unbuilt or gone or late or broken or not results:
         sys.exit(1)
 
 
@@ -287,7 +359,9 @@ def main():
     parser.add_argument("--ids", default="")
     parser.add_argument("--units", default="")
     parser.add_argument("--kinds", default="control,data")
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("-j", "--jobs", type=int, default=len(os.sched_getaffinity(0)))
+    parser.add_argument("--timeout", type=int, default=900,
+                        help="wall-clock seconds for a row's build and for its test")
     args = parser.parse_args()
     {"draw": draw, "run": run, "equiv": equiv}[args.action](args)
 
