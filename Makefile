@@ -32,10 +32,23 @@ include dv/stats/stats.mk
 # -----------------------------------------------------------------------------
 # Everything CI runs
 # -----------------------------------------------------------------------------
-CHECK_TARGETS := lint elab test coverage formal mutants
+# The stages share one job server of NPROC slots, so that the mutant rows, the
+# proofs, the coverage runs and the tests fill the cores together. The longest
+# stage comes first, since make starts prerequisites in order. Each target's
+# output is printed whole when it ends, and every run keeps its own log.
+CHECK_TARGETS := mutants test coverage formal lint elab
+CHECK_DIR     := $(BUILD_DIR)/check
 
-check: $(CHECK_TARGETS)
-	@echo "check: $(words $(CHECK_TARGETS)) passed, 0 failed"
+$(CHECK_DIR)/%.passed: %
+	@mkdir -p $(@D) && touch $@
+
+check:
+	@rm -rf $(CHECK_DIR)
+	+@$(MAKE) -f $(firstword $(MAKEFILE_LIST)) --no-print-directory -j$(NPROC) \
+	    --output-sync=target -k $(CHECK_TARGETS:%=$(CHECK_DIR)/%.passed); \
+	passed=$$(ls $(CHECK_DIR) 2>/dev/null | wc -l); \
+	echo "check: $$passed passed, $$(( $(words $(CHECK_TARGETS)) - passed )) failed"; \
+	[ $$passed -eq $(words $(CHECK_TARGETS)) ]
 
 # -----------------------------------------------------------------------------
 # Lint, on the full-size and the reduced build
@@ -90,8 +103,9 @@ edge-far: $(TB_OUT)/vl1/Vtb
 # -----------------------------------------------------------------------------
 # Mutants: deliberate one-line faults on copies of rtl/
 # -----------------------------------------------------------------------------
+# Rows draw on make's job server when make runs with -j.
 mutants:
-	$(PYTHON) scripts/mutants.py run --build $(BUILD_DIR)/mutants
+	+$(PYTHON) scripts/mutants.py run --build $(BUILD_DIR)/mutants -j $(NPROC)
 
 mutants-draw:
 	$(PYTHON) scripts/mutants.py draw --build $(BUILD_DIR)/mutants
