@@ -20,10 +20,15 @@ rtl/cen/pk_cen.v
 rtl/thr/pk_recip.v
 rtl/thr/pk_isqrt.v
 rtl/thr/pk_thr_hold.v
+rtl/thr/pk_thr_early.v
+rtl/thr/pk_thr_cens.v
 rtl/thr/pk_thr.v
 rtl/exc/pk_exc_sub.v
 rtl/exc/pk_exc.v
 rtl/rpt/pk_rpt.v
 rtl/csr/pk_csr_tables.v
+rtl/csr/pk_csr_apb.v
+rtl/csr/pk_csr_cfg.v
+rtl/csr/pk_csr_status.v
 rtl/csr/pk_csr.v
 rtl/pk_cfar.v
