@@ -38,14 +38,16 @@ $(CEN_BUILD)/obj/Vtb: $(CEN_SRCS) $(CEN_F)
 	@mkdir -p $(CEN_BUILD)
 	+$(VERILATOR) --binary --timing --assert -Wno-lint -Wno-style -Wno-TICKCOUNT $(CEN_VFLAGS) \
 	    $(VL_BUILD_JOBS) \
-	    --Mdir $(CEN_BUILD)/obj --top-module tb -f $(CEN_F) -o Vtb
+	    --Mdir $(CEN_BUILD)/obj --top-module tb -f $(CEN_F) -o Vtb \
+	    >$(CEN_BUILD)/build.log 2>&1 || { tail -n 20 $(CEN_BUILD)/build.log; exit 1; }
 
 $(CEN_BUILD)/obj_w$(CEN_SMALL)/Vtb: $(CEN_SRCS) $(CEN_F)
 	@mkdir -p $(CEN_BUILD)
 	+$(VERILATOR) --binary --timing --assert -Wno-lint -Wno-style -Wno-TICKCOUNT $(CEN_VFLAGS) \
 	    $(VL_BUILD_JOBS) \
 	    -GWIN_MAX=$(CEN_SMALL) --Mdir $(CEN_BUILD)/obj_w$(CEN_SMALL) --top-module tb \
-	    -f $(CEN_F) -o Vtb
+	    -f $(CEN_F) -o Vtb \
+	    >$(CEN_BUILD)/build_w$(CEN_SMALL).log 2>&1 || { tail -n 20 $(CEN_BUILD)/build_w$(CEN_SMALL).log; exit 1; }
 
 # -----------------------------------------------------------------------------
 # Targets

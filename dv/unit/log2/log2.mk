@@ -24,7 +24,9 @@ test-log2-vectors:
 	$(PYTHON) $(LOG2_DIR)/gen_log2_vectors.py --out $(LOG2_VECTORS)
 
 test-log2-build:
-	+$(SIM_VERILATOR) $(VL_BUILD_JOBS) -Mdir $(LOG2_OUT)/verilator -f $(LOG2_DIR)/log2.f --top-module tb -o Vtb
+	@mkdir -p $(LOG2_OUT)
+	+$(SIM_VERILATOR) $(VL_BUILD_JOBS) -Mdir $(LOG2_OUT)/verilator -f $(LOG2_DIR)/log2.f --top-module tb -o Vtb \
+	    >$(LOG2_OUT)/build.log 2>&1 || { tail -n 20 $(LOG2_OUT)/build.log; exit 1; }
 	$(call sim_build,-f $(LOG2_DIR)/log2.f,tb)
 
 test-log2-verilator: test-log2-vectors test-log2-build

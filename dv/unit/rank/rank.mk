@@ -27,7 +27,8 @@ $(RANK_BUILD)/obj/Vtb: $(RANK_SRCS) $(RANK_F)
 	@mkdir -p $(RANK_BUILD)
 	+$(VERILATOR) --binary --timing --assert --timescale 1ns/1ps -Wno-lint -Wno-style \
 	    $(VL_BUILD_JOBS) -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
-	    --Mdir $(RANK_BUILD)/obj --top-module tb -f $(RANK_F) -o Vtb
+	    --Mdir $(RANK_BUILD)/obj --top-module tb -f $(RANK_F) -o Vtb \
+	    >$(RANK_BUILD)/build.log 2>&1 || { tail -n 20 $(RANK_BUILD)/build.log; exit 1; }
 
 test-rank-build: $(RANK_BUILD)/obj/Vtb
 	$(call sim_build,-f $(RANK_F),tb)
