@@ -30,7 +30,8 @@ formal:
 	@$(MAKE) --no-print-directory $(if $(filter -j%,$(MAKEFLAGS)),,-j$(FORMAL_JOBS)) formal-all
 	@echo "formal: all proofs passed"
 
-formal-all: formal-rank formal-detector formal-ingest formal-report
+# The bounded level proof takes longest, so it starts first.
+formal-all: formal-detector-level formal-rank formal-detector formal-ingest formal-report
 
 # -----------------------------------------------------------------------------
 # Detector chain: no cell lost or duplicated, CUT level
