@@ -33,10 +33,12 @@ include dv/stats/stats.mk
 # Everything CI runs
 # -----------------------------------------------------------------------------
 # The stages share one job server of NPROC slots, so that the mutant rows, the
-# proofs, the coverage runs and the tests fill the cores together. The longest
-# stage comes first, since make starts prerequisites in order. Each target's
-# output is printed whole when it ends, and every run keeps its own log.
-CHECK_TARGETS := mutants test coverage formal lint elab
+# proofs, the coverage runs and the tests fill the cores together. make starts
+# goals in order, so the longest proof and the builds that the Verilator runs
+# wait on go first, and the mutant rows fill the cores behind them. Each
+# target's output is printed whole when it ends, and every run keeps its log.
+CHECK_TARGETS := formal test coverage mutants lint elab
+CHECK_EARLY    = $(TB_VL_BINS) $(COV_OUT)/vl1/Vtb $(COV_OUT)/vl4/Vtb
 CHECK_DIR     := $(BUILD_DIR)/check
 
 $(CHECK_DIR)/%.passed: %
@@ -45,7 +47,8 @@ $(CHECK_DIR)/%.passed: %
 check:
 	@rm -rf $(CHECK_DIR)
 	+@$(MAKE) -f $(firstword $(MAKEFILE_LIST)) --no-print-directory -j$(NPROC) \
-	    --output-sync=target -k $(CHECK_TARGETS:%=$(CHECK_DIR)/%.passed); \
+	    --output-sync=target -k $(CHECK_DIR)/formal.passed $(CHECK_EARLY) \
+	    $(CHECK_TARGETS:%=$(CHECK_DIR)/%.passed); \
 	passed=$$(ls $(CHECK_DIR) 2>/dev/null | wc -l); \
 	echo "check: $$passed passed, $$(( $(words $(CHECK_TARGETS)) - passed )) failed"; \
 	[ $$passed -eq $(words $(CHECK_TARGETS)) ]
