@@ -24,6 +24,7 @@ import subprocess
 import sys
 import tempfile
 import threading
+import time
 from concurrent.futures import ThreadPoolExecutor
 
 TABLE = "dv/mutants/mutants.tsv"
@@ -196,7 +197,11 @@ def draw(args):
 class JobServer:
     """Job slots shared with make, so that rows and the make runs inside them
     never hold more slots than the calling make was given with -j. Without a
-    calling make, a job server of its own is made with `jobs` slots."""
+    calling make, a job server of its own is made with `jobs` slots.
+
+    A new row polls for a free slot instead of waiting in read(), because the
+    kernel hands a freed slot to a waiting reader first, and rows that wait
+    there would keep make from starting the tests beside them."""
 
     def __init__(self, jobs, build):
         found = re.search(r"--jobserver-auth=fifo:(\S+)", os.environ.get("MAKEFLAGS", ""))
@@ -206,7 +211,7 @@ class JobServer:
             path = os.path.join(tempfile.mkdtemp(dir=os.path.abspath(build)), "slots")
             os.mkfifo(path)
             os.environ["MAKEFLAGS"] = f"-j{jobs} --jobserver-auth=fifo:{path}"
-        self.fd = os.open(path, os.O_RDWR)
+        self.fd = os.open(path, os.O_RDWR | os.O_NONBLOCK)
         if not found:
             os.write(self.fd, b"+" * (jobs - 1))
         # the slot that this process already runs in
@@ -215,7 +220,11 @@ class JobServer:
     def take(self):
         if self.own.acquire(blocking=False):
             return None
-        return os.read(self.fd, 1)
+        while True:
+            try:
+                return os.read(self.fd, 1)
+            except BlockingIOError:
+                time.sleep(1)
 
     def give(self, slot):
         if slot is None:
