@@ -12,6 +12,10 @@ RTL_F        := rtl/pk_cfar.f
 TOP          := pk_cfar
 SMALL_PARAMS := WIN_MAX=8 BUF_DEPTH=32
 
+# Verilator builds draw on make's job server when make runs with -j, and
+# otherwise compile on every core.
+VL_BUILD_JOBS = $(if $(filter -j%,$(MAKEFLAGS)),,--build-jobs 0)
+
 include tools/tools.mk
 include tools/flow.mk
 include dv/unit/log2/log2.mk
@@ -28,10 +32,26 @@ include dv/stats/stats.mk
 # -----------------------------------------------------------------------------
 # Everything CI runs
 # -----------------------------------------------------------------------------
-CHECK_TARGETS := lint elab test coverage formal mutants
+# The stages share one job server of NPROC slots, so that the mutant rows, the
+# proofs, the coverage runs and the tests fill the cores together. make starts
+# goals in order, so the longest proof and the builds that the Verilator runs
+# wait on go first, and the mutant rows fill the cores behind them. Each
+# target's output is printed whole when it ends, and every run keeps its log.
+CHECK_TARGETS := formal test coverage mutants lint elab
+CHECK_EARLY    = $(TB_VL_BINS) $(COV_OUT)/vl1/Vtb $(COV_OUT)/vl4/Vtb
+CHECK_DIR     := $(BUILD_DIR)/check
 
-check: $(CHECK_TARGETS)
-	@echo "check: $(words $(CHECK_TARGETS)) passed, 0 failed"
+$(CHECK_DIR)/%.passed: %
+	@mkdir -p $(@D) && touch $@
+
+check:
+	@rm -rf $(CHECK_DIR)
+	+@$(MAKE) -f $(firstword $(MAKEFILE_LIST)) --no-print-directory -j$(NPROC) \
+	    --output-sync=target -k $(CHECK_DIR)/formal.passed $(CHECK_EARLY) \
+	    $(CHECK_TARGETS:%=$(CHECK_DIR)/%.passed); \
+	passed=$$(ls $(CHECK_DIR) 2>/dev/null | wc -l); \
+	echo "check: $$passed passed, $$(( $(words $(CHECK_TARGETS)) - passed )) failed"; \
+	[ $$passed -eq $(words $(CHECK_TARGETS)) ]
 
 # -----------------------------------------------------------------------------
 # Lint, on the full-size and the reduced build
@@ -86,8 +106,9 @@ edge-far: $(TB_OUT)/vl1/Vtb
 # -----------------------------------------------------------------------------
 # Mutants: deliberate one-line faults on copies of rtl/
 # -----------------------------------------------------------------------------
+# Rows draw on make's job server when make runs with -j.
 mutants:
-	$(PYTHON) scripts/mutants.py run --build $(BUILD_DIR)/mutants
+	+$(PYTHON) scripts/mutants.py run --build $(BUILD_DIR)/mutants -j $(NPROC)
 
 mutants-draw:
 	$(PYTHON) scripts/mutants.py draw --build $(BUILD_DIR)/mutants

@@ -4,7 +4,8 @@
 # Every proof runs at WIN_MAX = 8 in its own folder and prints one line with
 # its result and bound. Only PASS counts, so a failure, an error, a timeout or
 # an undecided proof fails the target. make formal runs the proofs side by
-# side, FORMAL_JOBS at a time.
+# side, on the calling make's job server when there is one, and otherwise
+# FORMAL_JOBS at a time.
 #
 # Proof sizes
 #   rank              N = 8
@@ -26,10 +27,11 @@ FORMAL_SBY   := dv/formal
         formal-report-summaries formal-report-cover
 
 formal:
-	@$(MAKE) --no-print-directory -j$(FORMAL_JOBS) formal-all
+	@$(MAKE) --no-print-directory $(if $(filter -j%,$(MAKEFLAGS)),,-j$(FORMAL_JOBS)) formal-all
 	@echo "formal: all proofs passed"
 
-formal-all: formal-rank formal-detector formal-ingest formal-report
+# The bounded level proof takes longest, so it starts first.
+formal-all: formal-detector-level formal-rank formal-detector formal-ingest formal-report
 
 # -----------------------------------------------------------------------------
 # Detector chain: no cell lost or duplicated, CUT level

@@ -20,7 +20,7 @@ CEN_VECS   := $(foreach seed,$(CEN_SEEDS),$(CEN_BUILD)/vectors_$(seed).txt)
 CEN_SMALL  := 8
 CEN_VECS_S := $(foreach seed,$(CEN_SEEDS),$(CEN_BUILD)/vectors_w$(CEN_SMALL)_$(seed).txt)
 
-.PHONY: test-cen test-cen-sim lint-cen
+.PHONY: test-cen test-cen-build test-cen-sim lint-cen
 
 # -----------------------------------------------------------------------------
 # Vectors and the compiled testbench
@@ -36,18 +36,24 @@ $(CEN_BUILD)/vectors_w$(CEN_SMALL)_%.txt: $(CEN_DIR)/gen_cen_vectors.py
 # full-size build and the smallest window the top can be built for
 $(CEN_BUILD)/obj/Vtb: $(CEN_SRCS) $(CEN_F)
 	@mkdir -p $(CEN_BUILD)
-	$(VERILATOR) --binary --timing --assert -Wno-lint -Wno-style -Wno-TICKCOUNT $(CEN_VFLAGS) \
-	    --Mdir $(CEN_BUILD)/obj --top-module tb -f $(CEN_F) -o Vtb
+	+$(VERILATOR) --binary --timing --assert -Wno-lint -Wno-style -Wno-TICKCOUNT $(CEN_VFLAGS) \
+	    $(VL_BUILD_JOBS) \
+	    --Mdir $(CEN_BUILD)/obj --top-module tb -f $(CEN_F) -o Vtb \
+	    >$(CEN_BUILD)/build.log 2>&1 || { tail -n 20 $(CEN_BUILD)/build.log; exit 1; }
 
 $(CEN_BUILD)/obj_w$(CEN_SMALL)/Vtb: $(CEN_SRCS) $(CEN_F)
 	@mkdir -p $(CEN_BUILD)
-	$(VERILATOR) --binary --timing --assert -Wno-lint -Wno-style -Wno-TICKCOUNT $(CEN_VFLAGS) \
+	+$(VERILATOR) --binary --timing --assert -Wno-lint -Wno-style -Wno-TICKCOUNT $(CEN_VFLAGS) \
+	    $(VL_BUILD_JOBS) \
 	    -GWIN_MAX=$(CEN_SMALL) --Mdir $(CEN_BUILD)/obj_w$(CEN_SMALL) --top-module tb \
-	    -f $(CEN_F) -o Vtb
+	    -f $(CEN_F) -o Vtb \
+	    >$(CEN_BUILD)/build_w$(CEN_SMALL).log 2>&1 || { tail -n 20 $(CEN_BUILD)/build_w$(CEN_SMALL).log; exit 1; }
 
 # -----------------------------------------------------------------------------
 # Targets
 # -----------------------------------------------------------------------------
+test-cen-build: $(CEN_BUILD)/obj/Vtb $(CEN_BUILD)/obj_w$(CEN_SMALL)/Vtb
+
 test-cen: $(CEN_BUILD)/obj/Vtb $(CEN_BUILD)/obj_w$(CEN_SMALL)/Vtb $(CEN_VECS) $(CEN_VECS_S)
 	@set -e; for seed in $(CEN_SEEDS); do \
 	    echo "cen: seed $$seed"; \
