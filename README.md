@@ -7,6 +7,8 @@ cell to a log2 level, and gives one decision per range cell at a fixed
 latency, with detection and summary reports on an AXI4-Stream port. The RTL
 is Verilog-2005 for one 80 MHz clock on IHP SG13G2.
 
+This is release 1.0 of the detector, top module `pk_cfar`.
+
 ```
  s_axis (I/Q, header) --> pk_ing --[bank 0 | bank 1]--> pk_win --> pk_rank --> pk_cen --> pk_thr --> pk_rpt --> m_axis (reports)
  trig, timebase ------------^                              |          |  \                   ^         \-> dec_* (decisions)
@@ -48,8 +50,9 @@ for a few configurations.
 
 ## Measured results
 
-Each figure below names the make target that measured it. The targets are
-the requirements' figures.
+Release 1.0 of `pk_cfar` was measured on the released RTL with the figures
+below. Each names the make target that measured it, and each target is the
+requirements' figure.
 
 | Item | Target | Result | Make target |
 |---|---|---|---|
@@ -62,15 +65,23 @@ the requirements' figures.
 | OS in Gaussian noise against the closed form | within 3 standard errors | +0.49 and -1.21 | `make stats` |
 | Line and branch coverage of the RTL, 32 runs | 90% | 99.9% and 99.8% | `make coverage` |
 | Test-plan cover points | all hit | 90 of 90 | `make coverage` |
-| Mutant table, 30 deliberate test bugs | all killed, at most 2 waived | 26 killed, 2 proved equivalent, 2 waived | `make mutants`, `make mutants-equiv` |
-| Synthesis, slow corner, 12.5 ns | no negative slack | +0.078 ns, 159,028 cells | `make synth` |
-| Layout of each unit, slow and fast corners | routed, no DRC, no negative slack | all eight units met, least setup slack +0.916 ns, least hold slack +0.142 ns | `make pnr` |
+| Mutant table, 40 deliberate test bugs | all killed, at most 2 waived | 35 killed, 5 proved equivalent, 0 waived | `make mutants`, `make mutants-equiv` |
+| Formal proofs and covers at N = 8 | all decided | all pass, every proof but one unbounded | `make formal` |
+| Synthesis, slow corner, 12.5 ns | no negative slack | +0.096 ns, 159,288 cells | `make synth` |
+| Layout of each unit with the kit's Liberty files, slow and fast corners | routed, no DRC, no negative slack | all eight units met, least setup slack +0.600 ns (pk_exc, slow), least hold slack +0.139 ns (pk_ing, fast) | `make pnr` |
+| Each routed unit against its RTL, no unknown value in its reference | all eight equal | all eight proved | `make pnr` |
 | Synthesized netlist on `smoke_ca` from X | passes | passes | `make gate` |
 
-The formal proofs of `make formal` run at N = 8 on a 32-cell buffer. The
-sorter order and contents, the sequencer schedule and the slot-to-decision
-pipeline are proved for every sweep by induction. The ingest, report FIFO
-and summary queue proofs are bounded at depths of 17 to 40 cycles.
+The formal proofs run at N = 8. The sorter, the sequencer schedule and the
+slot-to-decision pipeline are proved for every sweep by induction on a
+32-cell buffer. `make formal-no-loss` combines the schedule and pipeline
+proofs, which meet at the slot beat, to prove that every cell of a sweep
+yields exactly one decision, in range order, with no other decision. Ingest
+ownership (by PDR) and integration data (by induction) are proved for every
+sweep on an 8-cell buffer, and the report framing, detection FIFO and summary
+queue by induction with a 4-record FIFO and a 2-entry summary queue. Only the
+CUT level check is bounded, at 120 cycles. doc/test_plan.rst gives every
+proof with its size.
 
 ## Documents
 
@@ -90,13 +101,24 @@ and summary queue proofs are bounded at depths of 17 to 40 cycles.
 The test command is `make check`. It runs lint (Verilator and slang on the
 full-size and the reduced build), the elaboration check, the model, unit and
 top-level tests with the timing measurement, coverage, the formal proofs and
-the mutant table. `.ci/run` installs what these need and calls it, and a
-full run on a clean clone took 55 minutes on 8 cores. The statistical
-acceptance (`make stats`, 5 minutes on 8 cores), synthesis (`make synth`),
-layout (`make pnr`), the gate-level run (`make gate`), the edge false-alarm
-measurement (`make edge-far`) and the mutant equivalence proofs
-(`make mutants-equiv`) run outside `make check` because of their run time.
-Commands of the team tools are kept in tools/.
+the mutant table. The stages run side by side on `nproc` cores and share
+their job slots, and every run keeps its log under build/. `make elab` also
+fails on any read that can pass the end of an array. `.ci/run` installs what
+these need and calls `make check`. A full run of `.ci/run` on a clean clone
+took 14 minutes on 8 cores, with other jobs loading the machine.
+
+`scripts/mutants.py run -j N` runs N mutant rows at a time. A row that does
+not build, whose line is gone, or whose test passes the wall-clock limit
+(`--timeout`) fails the run and is not counted as killed.
+
+The statistical acceptance (`make stats`, 12 minutes on 8 shared cores),
+synthesis (`make synth`), layout (`make pnr`, 13 minutes), the gate-level run
+(`make gate`), the edge false-alarm measurement (`make edge-far`) and the
+mutant equivalence proofs (`make mutants-equiv`) run outside `make check`
+because of their run time. Each was run on the released RTL from a clean
+clone, with the results above. The commands of the synthesis tool, the
+router, the simulator and the equivalence checker are kept in tools/, whose
+README gives their versions and which tool runs each step.
 
 The reference model is Python with NumPy and SciPy in dv/model/, and the
 testbench is SystemVerilog in dv/tb/ with bound checkers in dv/checkers/.
@@ -108,12 +130,11 @@ that does not pass, each with its reason.
 
 | Issue | Reason |
 |---|---|
-| Excision false alarms at the paper's 5 dB clutter edge peak at 2.0e-2 at the edge cell for K = 4, M = 8, against 7.5e-3 for GO, with about 8e-4 in the clear on both sides | Measured on the RTL over 400 sweeps per point by `make edge-far` (at K = 10, M = 16 both peak at 7.5e-3, within the noise of 400 sweeps). The model over 40,000 sweeps gives 2.8e-2 against 5.4e-3 for K = 4. The paper's processor takes the log of each pulse before integration and this block integrates power first, so the paper's edge behaviour does not carry over. The cause in the block has not been shown. |
+| Excision false alarms at the paper's 5 dB clutter edge peak at the first clutter cell, 2.0e-2 against 7.5e-3 for GO at K = 4, M = 8, with about 8e-4 in the clear on both sides (`make edge-far`, 400 sweeps). The model gives 2.8e-2 against 5.4e-3 over 40,000 sweeps, and 1.7e-2 against 2.4e-3 at K = 10, M = 16 over 20,000 sweeps (`dv/model/edge_far.py trace`) | This is what the specified algorithm does. When any clutter cell of the all-clutter lagging subwindow lies at or below B = V + C0 for the CUT before the edge (45% of sweeps at K = 4), that subwindow is not wholly excised, excision stays enabled, and T is set from clear-side levels while the CUT is clutter. doc/datapath.rst, section 7.1, gives the trace. |
 | The layout is done unit by unit, never for the whole block | The block has about 159,000 cells, and the requirements allow unit-by-unit layout past 40,000 cells. The kit's own DRC and LVS decks were not run on the unit layouts. |
-| The equivalence check of five routed units (pk_ing, pk_win, pk_cen, pk_rpt, pk_csr) treats unknown values in the reference as free | Their reference netlists hold an unknown value, which makes the check weaker than a strict proof there. |
-| The layout times with the flow platform's copy of the cell library, one revision older than the kit's copy used by synthesis | Every unit was re-timed by hand with the kit's files, with all slacks positive (least +0.348 ns setup, +0.119 ns hold), outside any make target. |
-| The ingest, report FIFO and summary queue proofs are bounded | At depths of 24, 18 and 17 cycles they do not reach a full FIFO, the release of a merged summary or a long sweep. Simulation covers those cases. |
-| Mutant rows M25 and M29 are waived | Both change read data only for unmapped addresses, which the address decode forces to 0, so no test can see them. An equivalence run on the register unit could not decide the masked read path. |
+| The CUT level proof (`detector-level`) is bounded at 120 cycles | It covers the first sweep only. On a loaded machine it comes close to the 300 s proof timeout, and a proof that times out fails the check. |
+| Mutant row M29 is proved equivalent at WIN_MAX = 8 only | At WIN_MAX = 48 the miter did not finish within 600 s. The mutant reads a spare table entry that is tied to 0 at every size. |
 | Two coverage items are not reached | The default arm of the commit state case is reached only from a random initial state, and the lost-summary count saturating at 255 needs 255 merged summaries. |
 | The statistical acceptance accepts on the full row only | The edge rows get too few cells per point (5,712 and 8,160) to accept on, and their figures are reported by `make stats` without a pass band. |
-| Statistics, synthesis, layout and the gate-level run are outside `make check` | Their run time. They were run on the current design as listed above. |
+| The sorter, censoring and log2 unit testbenches have no cycle watchdog | A mutant that hangs one of them ends on the wall-clock limit, which fails the mutant run rather than counting as a kill. No row of the table does so today. |
+| Statistics, synthesis, layout, the gate-level run and the edge measurement are outside `make check` | Their run time. They were run on the released RTL as listed above. |
