@@ -105,7 +105,7 @@ the mutant table. The stages run side by side on `nproc` cores and share
 their job slots, and every run keeps its log under build/. `make elab` also
 fails on any read that can pass the end of an array. `.ci/run` installs what
 these need and calls `make check`. A full run of `.ci/run` on a clean clone
-took 14 minutes on 8 cores, with other jobs loading the machine.
+took 12 minutes on 8 cores, with other jobs loading the machine.
 
 `scripts/mutants.py run -j N` runs N mutant rows at a time. A row that does
 not build, whose line is gone, or whose test passes the wall-clock limit
