@@ -1,0 +1,352 @@
+.. ============================================================================
+.. plx_design.rst : plot extractor microarchitecture and unit interfaces
+.. ============================================================================
+
+==============================================
+Papakura Plot Extractor Design Description
+==============================================
+
+1 Structure
+===========
+
+The extractor is a pipeline of four units with a register unit beside them.
+``pk_plx_in`` parses and checks the input records, holds them in the input
+FIFO and turns them into sweeps. ``pk_plx_run`` builds the runs of each
+sweep. ``pk_plx_asc`` runs one streaming pass per sweep over the old list of
+open plots and the runs, and owns the lists, the boundary queue, the plot
+store and the free ids. ``pk_plx_fin`` takes closed plots from the close
+queue, qualifies them, computes the centroids and sends the records. The top
+``pk_plx`` instantiates the units and ``pk_rst_sync``, whose output is the
+reset of every unit.
+
+The units are listed in the table below.
+
+============  =============================================================
+Unit          Contents
+============  =============================================================
+pk_plx_in     Record parser and checks, input FIFO, sweep boundaries,
+              elapsed sweeps, incomplete verdicts, configuration sampling,
+              ENABLE and flush sequencing
+pk_plx_run    Runs, valley split, extent cut, boundary queue reader
+pk_plx_asc    Association pass, merge, ageing, azimuth split and extent,
+              capacity, list banks, boundary queue, plot store, free ids
+pk_plx_fin    Close queue, qualification, centroid division, record packing
+pk_plx_csr    APB4 registers, status, counters, interrupt
+============  =============================================================
+
+Every handshake is valid and ready. A transfer takes place in a cycle in
+which both are high, and the payload holds while valid is high and ready is
+low. Formats and sizes are taken from ``rtl/include/pk_plx_defs.vh``.
+
+2 Storage
+=========
+
+Every array goes through ``pk_ram_sp``, which has one port, a read latency of
+one cycle and read data that holds until the next read. The arrays are given
+in the table below with their sizes at PLOT_MAX = 256.
+
+===============  ==============  =====  ==========  =======================
+Array            Depth           Width  Owner       Access per cycle
+===============  ==============  =====  ==========  =======================
+Input FIFO       PLX_IN_DEPTH    150    pk_plx_in   Write on the third beat
+                 (128)                              of a record, read in
+                                                    other cycles
+List bank 0, 1   PLOT_MAX        69     pk_plx_asc  Old bank read, new bank
+                                                    written
+Boundary queue   PLOT_MAX        13     pk_plx_asc  Read bank read by
+bank 0, 1                                           pk_plx_run, other bank
+                                                    written by the pass
+Plot store       2 PLOT_MAX      377    pk_plx_asc  Pass first, pk_plx_fin
+                                                    in free cycles
+Free-id FIFO     2 PLOT_MAX      9      pk_plx_asc  One access, head
+                                                    prefetched
+Close queue      PLOT_MAX        46     pk_plx_fin  Push first, pop in free
+                                                    cycles
+===============  ==============  =====  ==========  =======================
+
+A list entry holds the plot id, the interval lo and hi, the age, the first
+sweep's sequence number, the lazy INCOMPLETE bit and the boundary above the
+plot (valid, kind and position). A store entry holds N, SW, SWR, SWA, the
+smallest and largest range, the first and last sequence number and azimuth,
+the peak level, range, azimuth and trigger time, the valley flag and level,
+and the flags. A close queue entry holds the id, the lost count, MIN_CELLS,
+MIN_SWEEPS and the flags to add (FLUSHED and the lazy INCOMPLETE).
+
+The free-id FIFO starts full by counting. After reset its head comes from a
+counter over 0 .. 2 PLOT_MAX - 1, and the RAM is read only once ids have
+been returned to it, so it needs no initialisation. A returned id waits in a
+two-entry buffer for a cycle with no read.
+
+3 Rates
+=======
+
+The input port takes one beat per cycle and the parser writes one FIFO entry
+per record, so the FIFO is written at most every third cycle. ``pk_cfar``
+sends at most 20 records back to back (its detection FIFO and summary queue)
+and after that one record per 8 cycles.
+
+The run builder takes one detection per cycle and pops one boundary per
+cycle when the head boundary lies below the detection. The pass takes one
+stream item per cycle. A plot and its boundary form one item when no run
+lies between them, and so do a run and its new cut. Store accesses of the
+pass add one cycle for each plot that joins a component with a run and one
+for each store write, and these are paced by the runs.
+
+The input is held while a pass ends and a flush runs. After the last record
+of a sweep, the pass walks the rest of the old list in at most PLOT_MAX
+cycles, and a flush walks the new list in at most PLOT_MAX more, within
+PLX_PASS_LAT cycles of pipeline. A hold therefore lasts at most
+2 PLOT_MAX + PLX_PASS_LAT cycles (544 at PLOT_MAX = 256), in which
+``pk_cfar`` can send at most 20 + 544 / 8 + 1 = 89 records. PLX_IN_DEPTH is
+that figure rounded up to a power of two. Per sweep the work is bounded by
+the sweep's length as well, because open plots hold disjoint intervals, so
+the FIFO drains within every sweep of ``pk_cfar`` from 64 to 4,096 cells.
+
+The report path takes one plot every PLX_SLOT (8) cycles, which matches a
+sink that accepts every beat of five-beat records.
+
+4 Unit interfaces
+=================
+
+4.1 Top
+-------
+
+The ports of ``pk_plx`` are those of the Papakura Plot Extractor Interface
+Specification, Section 2. ``rst_n`` drives ``pk_rst_sync``, and every unit
+takes ``clk`` and the synchronized reset ``rst_sync_n``.
+
+4.2 pk_plx_in
+-------------
+
+The parser checks each record as it arrives and counts it, so the counts
+follow the port. It also finds the sweep boundaries and writes into the
+FIFO, with each record, whether it ends the sweep in progress without a
+summary, whether it starts a sweep, the elapsed sweeps d and the verdict of
+a sweep that it ends. The sequencer behind the FIFO issues START, DET and
+END items to ``pk_plx_run``. It issues a START only when no sweep is in
+progress, and a sweep is in progress from its START until
+``asc_pass_done``. Between sweeps it runs a flush when one is due
+(``in_flush``, then wait for ``asc_flush_done``), and it serves a due flush
+before a waiting START. While ``in_enabled`` is low, it issues no items and
+only counts. The ports are listed in the table below.
+
+=====================  =====  ====  =========================================
+Port                   Width  Dir   Description
+=====================  =====  ====  =========================================
+s_axis_*               --     --    Input stream of the top
+csr_enable             1      in    CTRL.ENABLE
+csr_flush_req          1      in    CTRL.FLUSH pending
+csr_gap_r              2      in    Configuration, sampled at START
+csr_gap_az             4      in
+csr_split_drop         16     in
+csr_ext_r              8      in
+csr_ext_az             8      in
+csr_min_cells          8      in
+csr_min_sweeps         5      in
+in_valid               1      out   Item valid
+run_in_ready           1      in    Item accepted
+in_kind                2      out   START (0), DET (1), END (2)
+in_range               12     out   DET range
+in_level               16     out   DET level X0
+in_weight              16     out   DET weight w
+in_incomplete          1      out   END: the sweep is incomplete
+in_sw_seq              16     out   Sweep fields, set with START and held
+in_sw_az               16     out
+in_sw_time             64     out
+in_sw_elapsed          16     out   d, 1 for the first sweep on an empty list
+in_cfg_*               --     out   Sampled configuration, held to the next
+                                    START
+in_enabled             1      out   STATUS.ENABLED
+in_sweep               1      out   STATUS.SWEEP
+in_discard             1      out   STATUS.DISCARD
+in_flush               1      out   Pulse, start a flush
+asc_flush_done         1      in    Pulse, flush ended
+asc_pass_done          1      in    Pulse, pass of the last END ended
+in_rec_ok              1      out   Pulse, a record passed the checks
+in_rec_err             1      out   Pulse, a record was dropped as an error
+in_sweep_end           1      out   Pulse, a sweep ended
+=====================  =====  ====  =========================================
+
+4.3 pk_plx_run
+--------------
+
+The run builder passes START and END through in order and turns DET items
+into RUN items. It emits at most one RUN per DET, plus the last run at END,
+so it stalls only when ``pk_plx_asc`` does. The boundary queue head is
+presented by ``pk_plx_asc`` from the bank that the previous pass wrote. The
+ports are listed in the table below.
+
+=====================  =====  ====  =========================================
+Port                   Width  Dir   Description
+=====================  =====  ====  =========================================
+in_*                   --     in    Item stream and held sweep fields
+run_in_ready           1      out   Item accepted
+asc_bq_valid           1      in    A boundary is at the head
+asc_bq_pos             12     in    Boundary b, between b and b+1
+asc_bq_kind            1      in    Valley (0) or extent (1)
+run_bq_pop             1      out   Head boundary consumed
+run_valid              1      out   Item valid
+asc_run_ready          1      in    Item accepted
+run_kind               2      out   START (0), RUN (1), END (2)
+run_lo, run_hi         12     out   First and last range
+run_cells              8      out   Cell count
+run_sw                 24     out   Sum of w
+run_swr                36     out   Sum of w r
+run_peak               16     out   Peak level
+run_peak_range         12     out   Peak range
+run_cut_lo             2      out   [0] cut at the low end, [1] its kind
+run_cut_hi             2      out   [0] cut at the high end, [1] its kind
+run_new_cut            1      out   The high cut is new, at run_hi
+run_incomplete         1      out   END: the sweep is incomplete
+=====================  =====  ====  =========================================
+
+A detection takes one cycle. The valley snapshot (cells, sums and r(v)) is
+loaded in the cycle the candidate changes, and a confirmed valley emits the
+snapshot as a RUN and keeps the difference as the current run in the same
+cycle. Boundaries below the current run's last range are popped first, one
+per cycle, before the detection is taken.
+
+4.4 pk_plx_asc
+--------------
+
+The association unit runs the pass of the interface specification, Section
+4, one stream item per cycle. On START it swaps the list banks and the
+boundary queue banks and latches the sweep fields. On END it walks the rest
+of the old list, writes the last held entry and pulses ``asc_pass_done``. On
+``in_flush`` it walks the list, pushes every plot to the close queue with
+FLUSHED, empties the list and pulses ``asc_flush_done``. The ports are listed
+in the table below.
+
+=====================  =====  ====  =========================================
+Port                   Width  Dir   Description
+=====================  =====  ====  =========================================
+run_*                  --     in    Run stream
+asc_run_ready          1      out   Item accepted
+in_sw_*, in_cfg_*      --     in    Sweep fields and configuration
+in_flush               1      in    Pulse, start a flush
+asc_flush_done         1      out   Pulse, flush ended
+asc_pass_done          1      out   Pulse, pass ended
+asc_bq_*, run_bq_pop   --     --    Boundary queue head (4.3)
+asc_cq_push            1      out   Close queue push
+fin_cq_full            1      in    Close queue full, push is a drop
+asc_cq_id              9      out   Plot id (PLX_ID_W)
+asc_cq_lost            16     out   Drops since the last push
+asc_cq_min_cells       8      out   Qualification values in force
+asc_cq_min_sweeps      5      out
+asc_cq_flags           8      out   Flags to add
+fin_st_rd              1      in    Store read request, held until granted
+fin_st_id              9      in    Plot id to read
+asc_st_gnt             1      out   Read issued in this cycle
+asc_st_rvalid          1      out   Store entry valid, one cycle after grant
+asc_st_rdata           377    out   Store entry
+fin_id_free            1      in    Return an id
+fin_id                 9      in    Id returned
+asc_id_ready           1      out   Id accepted
+asc_open               13     out   Open plots
+asc_plot_full          1      out   Pulse, a plot was not started
+asc_dropped            1      out   Pulse, a close was dropped
+=====================  =====  ====  =========================================
+
+The pass keeps bounded state: the heads of the three sources, the current
+component (whether it holds a run and a plot, the largest hi of its plots
+and of its runs, the first plot's pending extent test, the truncated flag
+and the count of merged plots), one accumulator for the merged plot and one
+for the runs, the held list entry with its boundary, the pending boundary
+and a flag saying that an entry was written since the last boundary, the
+open count, the drop count and the previous sweep's verdict.
+
+The pass schedule is given in the table below, by stage.
+
+=====  ====================================================================
+Stage  Work
+=====  ====================================================================
+A0     Choose the item with the smallest key, run first on a tie
+A1     Component decision, age and extent tests, store read of a joining
+       plot, age-out close
+A2     Store data. Rebase of the accumulator or the member, one 36 x 16
+       multiplier
+A3     Accumulate. At the component's end: split test, SWA update of the
+       extending sweep (second use of the multiplier), id allocation
+A4     Store writes (a split close, then the plot), close queue push, list
+       write of the entry held from the previous component, boundary keep
+=====  ====================================================================
+
+An item waits in A0 while a store write of the previous component holds the
+port, so a component with runs costs at most one stall cycle per write.
+
+4.5 pk_plx_fin
+--------------
+
+The report unit pops the close queue, reads the plot's store entry, returns
+the id, qualifies the plot and, when it is reported, divides and packs the
+record. It holds at most PLX_FIN_HELD (2) qualified plots after the queue:
+one in the dividers and one whose beats are being sent. A queue entry is
+freed in the cycle its store entry arrives. The ports are listed in the table
+below.
+
+=====================  =====  ====  =========================================
+Port                   Width  Dir   Description
+=====================  =====  ====  =========================================
+asc_cq_*               --     in    Close queue push side (4.4)
+fin_cq_full            1      out   Occupancy is PLOT_MAX
+fin_st_*, asc_st_*     --     --    Store read port (4.4)
+fin_id_*               --     --    Id return with asc_id_ready (4.4)
+m_axis_*               --     --    Output stream of the top
+fin_reported           1      out   Pulse, last beat of a record accepted
+fin_rejected           1      out   Pulse, a plot failed qualification
+=====================  =====  ====  =========================================
+
+The two centroid divisions use two divider lanes. Each lane is a restoring
+radix-4 divider that gives two quotient bits per cycle, computing RC (16
+bits) and the magnitude of AO (20 bits) side by side in 10 cycles. Plots
+alternate between the lanes, so each lane takes one plot every 16 cycles and
+the pair keeps the PLX_SLOT rate. The dividend is 32 SWR + SW or
+32 abs(SWA) + SW and the divisor 2 SW, so no divide operator is needed.
+
+4.6 pk_plx_csr
+--------------
+
+The register unit decodes APB4 as in the interface specification, Section 6,
+and drives the configuration and CTRL fields to ``pk_plx_in``. FLUSH pending
+clears on ``asc_flush_done``. The event pulses of the other units increment
+the counters and set IRQ_STATUS bits, and ``irq`` is registered. The ports are
+listed in the table below.
+
+=====================  =====  ====  =========================================
+Port                   Width  Dir   Description
+=====================  =====  ====  =========================================
+APB4 signals           --     --    As the top, ``pready`` low in reset
+csr_enable             1      out   CTRL.ENABLE
+csr_flush_req          1      out   FLUSH pending
+csr_gap_r .. csr_*     --     out   Configuration registers (4.2)
+in_enabled, in_sweep,  1      in    STATUS bits
+in_discard
+asc_open               13     in    STATUS.OPEN
+in_rec_ok, in_rec_err  1      in    Counter and interrupt events
+in_sweep_end           1      in
+asc_plot_full          1      in
+asc_dropped            1      in
+asc_flush_done         1      in
+fin_reported           1      in
+fin_rejected           1      in
+irq                    1      out   Interrupt
+=====================  =====  ====  =========================================
+
+5 Assertions
+============
+
+Each handshake carries a stability assertion. The units also assert that the
+old list is read in ascending lo with disjoint intervals, that boundary
+positions rise within a bank, that no id is allocated twice or returned
+while free, that the close queue and input FIFO never push when full, and
+that the open count equals the entries written by the last pass.
+
+6 Open points
+=============
+
+* ``pk_ram_sp`` maps every array above 4,096 bits onto 4,096-word macros, so
+  the 512-word store and the 128-word FIFO would use far larger macros than
+  they need. A shallower macro behind the wrapper is to be settled with the
+  layout.
+* The store entry width (377 bits) follows from the fields above, and the
+  store can be split by field if the layout prefers narrower macros.
