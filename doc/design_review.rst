@@ -128,3 +128,83 @@ cases run by ``make test`` unless another target is named.
        cycle in which the detector is idle, both banks are free and no group
        starts.
      - ``commit_idle``
+
+Plot extractor
+==============
+
+The plan of the plot extractor was reviewed against the requirements and the
+detector's record specification in the same way, before any of its RTL was
+written. The table below gives each failing case, its severity, the fix and
+the case that covers it. The cases run against the reference model of the
+extractor.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - X1
+     - GAP_R = 0. Targets in cells 100 .. 110 and 111 .. 121 were cut at a
+       valley in one sweep. In the next the dip at 110 was shallow, one run
+       100 .. 121 arrived, and because the run builder cannot see the old
+       list, the run touched both plots and merged them.
+     - High
+     - The pass writes every live boundary into a ping-pong boundary queue,
+       and the next sweep's run builder cuts any run that crosses one.
+     - ``plx_sticky_cut``, a deep valley followed by shallow ones
+   * - X2
+     - A band detected in nearly every cell, with misses that move from
+       sweep to sweep, chains every run into one plot over 4,096 cells per
+       sweep. A 16-bit count wrapped at sweep 17 and a 32-bit sum of w at
+       sweep 155, putting the centroid outside the plot.
+     - High
+     - Widths for 4,096 x 255 cells: 20-bit count, 36-bit sum of w, 48-bit
+       sum of w r and signed 52-bit sum of w da. The extent test is made on
+       each plot before it merges, so no plot spans more than EXT_AZ sweeps.
+     - ``plx_band``, a band for EXT_AZ sweeps with count, sums and centroids
+       against the model
+   * - X3
+     - FLUSH with 256 plots open, then a dense sweep 85 cycles after the
+       summary. The report path takes a plot per 8 cycles, so the flush
+       lasted 2,048 cycles, the input FIFO filled and ``pk_cfar`` dropped
+       detections.
+     - High
+     - A close queue of PLOT_MAX entries and 2 PLOT_MAX store entries and
+       ids. A close into a full queue is dropped and counted, the flush
+       takes at most PLOT_MAX cycles and the input FIFO is sized on it.
+     - ``plx_flush_full``, with a stalled sink, checking that
+       ``s_axis_tready`` never falls
+   * - X4
+     - After the fix of X1, the plot on one side of a live cut closed by
+       azimuth split and restarted. The cut was tied to the two old plots,
+       so it ended and a shallow run merged the new plot with the other
+       one. An extent close on one side failed the same way.
+     - Medium
+     - The cut belongs to the range boundary, is held with the list entry
+       below it, and lives while the new list has a plot next to it on both
+       sides, whichever plots those are.
+     - ``plx_cut_split`` and ``plx_cut_extent``
+   * - X5
+     - The plot record fields need about 289 bits, which do not fit in four
+       64-bit beats.
+     - Medium
+     - Five beats with tlast on the fifth. One plot per 8 cycles is no
+       slower than a sink that takes every beat.
+     - ``plx_record``, field by field, with a sink that never stalls and one
+       that stalls at random
+   * - X6
+     - A reset of the extractor alone, or ENABLE set, in the middle of a
+       sweep gave plots that lacked their earlier cells without a mark.
+     - Low
+     - Plots extended in the first sweep after reset or ENABLE carry
+       INCOMPLETE.
+     - ``plx_reset_midsweep`` and ``plx_enable_midsweep``
+
+The review also noted that a plot closed by azimuth split keeps the sweeps
+from its valley up to the sweep before the rise, which biases its centroids
+toward the second target. The specification keeps that behaviour and states
+it.
