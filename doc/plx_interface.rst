@@ -121,7 +121,9 @@ A sweep is incomplete when any of the following holds:
   ENABLE set while STATUS.ENABLED is clear,
 * it ends at its own summary and that summary has OVERFLOW or MERGED set,
 * it ends without its own summary, and the last summary received before it
-  started had OVERFLOW or MERGED set.
+  started had OVERFLOW or MERGED set. The last summary received is the last
+  that passed the checks of Section 3.4 since reset, whether ENABLE was in
+  force or not and across flushes.
 
 The last rule follows from ``pk_cfar``, which merges a summary that finds its
 queue full into an earlier one, so the sweeps after a merged summary arrive
@@ -180,8 +182,10 @@ otherwise ends it and starts a new run:
 
 The rules are tested in order, and the first that fails ends the run. When
 rule 2 ends it, the run is cut at b and the cut takes the kind of the
-boundary. When rule 3 ends it, it is cut at b = r_last and the cut is new, of
-kind extent. The run that ends at a cut and the run that starts after it both
+boundary. When several live boundaries lie in r_last .. r - 1, the run is
+cut at the lowest and takes its kind. When rule 3 ends it, it is cut at
+b = r_last and the cut is new, of kind extent. A run ended by rule 1 carries
+no cut at that end, even when a live boundary lies in the gap. The run that ends at a cut and the run that starts after it both
 carry the cut's kind at their facing ends. A run keeps its first and
 last range, its cell count, the sum of w, the sum of w times r, and its peak,
 the highest X0 with its range (the first on a tie).
@@ -191,7 +195,8 @@ the highest X0 with its range (the first on a tie).
 
 With SPLIT_DROP (D) above 0, a run is also cut at a valley. After the
 detection c has passed the tests of Section 4.1 and joined the run, the
-following steps are taken in order:
+following steps are taken in order. The first detection of a run becomes
+its peak, with no candidate, and skips them.
 
 1. When a valley candidate v exists, peak - X0(v) >= D and
    X0(c) - X0(v) >= D, the valley is confirmed. The run is cut after v, and
@@ -223,7 +228,9 @@ them.
 A boundary is kept by a pass when the new list receives a plot between it and
 the boundary or list end below it, and another between it and the boundary or
 list end above it. It is discarded otherwise. New cuts from the current sweep
-follow the same rule. A plot that replaces a neighbour of a boundary, whether
+follow the same rule. The neighbouring boundaries and list ends of this rule
+are taken among every boundary of the pass, old and new, before any of them
+is discarded. A plot that replaces a neighbour of a boundary, whether
 it starts from a run, by an azimuth split, by an extent close or by a merge,
 therefore keeps that boundary alive.
 
@@ -260,13 +267,16 @@ which they take effect, and closes leave in this order too.
 1. **Incomplete mark.** A plot arriving with age 0 was extended in the
    previous sweep. It takes INCOMPLETE when that sweep was incomplete.
 2. **Age out.** A plot with age + d - 1 > GAP_AZ closes on arrival and takes
-   no part in the pass. Age counts the sweeps since the plot was last
+   no part in the pass. It neither joins nor ends a component, and its close
+   leaves before that of the component being formed. Age counts the sweeps since the plot was last
    extended and saturates at 31.
 3. **Extent.** A plot of a component that holds a run closes with TRUNCATED
    when (s - first) mod 2^16 + 1 > EXT_AZ, where first is the sequence number
    of its first sweep. The test is made at the plot's arrival, or for the
    first plot of a component at the arrival of the first run. The closed plot
-   still links the component, and the component's new plot takes TRUNCATED.
+   still links the component. A plot that the component's runs start, by
+   rule 5 or rule 7, takes TRUNCATED, and a merged plot that survives does
+   not.
 4. **Merge.** The remaining plots of the component merge into one in stream
    order. Counts and sums add, ranges and azimuths combine as in Section 5.3,
    and the higher peak is kept, the one met first on a tie. The merged plot
@@ -308,7 +318,8 @@ the following steps are taken in order:
 3. Otherwise, when the valley flag is set, V = min(V, q).
 4. Otherwise, when P - q >= D, the valley flag is set and V = q.
 
-A new plot starts with the valley flag clear. With D = 0 no split occurs.
+A new plot starts with the valley flag clear. With D = 0 no split occurs and
+the valley flag and level are not updated.
 
 4.7 Capacity
 ------------
@@ -341,7 +352,9 @@ sink.
 
 A closed plot is reported when its cell count is at least MIN_CELLS and it
 spans at least MIN_SWEEPS sweeps. Otherwise it is discarded and counted in
-CNT_REJECTED. The values used are those sampled at the start of the last
+CNT_REJECTED. Qualification is applied as the report path takes the plot
+from the close queue, so a plot dropped at a full queue is counted in
+CNT_DROPPED alone, whether or not it would have qualified. The values used are those sampled at the start of the last
 sweep processed before the plot closed.
 
 5.3 Sums and centroids
@@ -366,7 +379,8 @@ value. A sector scan that reverses and a plot that crosses azimuth 0 need no
 special case. A sweep that extends a plot adds SW_s sd(az_s - az_first) to
 SWA, where SW_s is the sum of w of the component's runs. When a merge
 replaces the first azimuth of the accumulated plot by an earlier one, the
-accumulated SWA first gains SW sd(az_old - az_new). The members are
+accumulated SWA first gains SW sd(az_old - az_new), and each member's own
+SWA gains its SW sd(az_member - az_new) in the same way before it is added. The members are
 accumulated in stream order, so the result is defined even where these
 offsets wrap.
 
@@ -585,6 +599,9 @@ cut by the reset costs one input error.
 
 9 Worked examples
 =================
+
+In both examples ENABLE was set before an empty sweep that precedes the
+first sweep shown, so no plot carries INCOMPLETE.
 
 9.1 Valley split and a sticky cut
 ---------------------------------
