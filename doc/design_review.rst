@@ -138,6 +138,14 @@ written. The table below gives each failing case, its severity, the fix and
 the case that covers it. The cases run against the reference model of the
 extractor.
 
+The interface specification and design description that followed the plan
+depart from it in two places. Components are formed in stream order rather
+than as the full closure of touching runs and plots, and the azimuth extent
+is tested on each plot before it merges. Both changes, and the specification
+as a whole, were reviewed again in the same way. Rows X7 to X18 give the
+result. Their fixes are proposals that the specification has not yet taken
+up, and the cases named for them are planned and have not yet run.
+
 .. list-table::
    :header-rows: 1
    :widths: 4 34 8 30 24
@@ -203,8 +211,159 @@ extractor.
      - Plots extended in the first sweep after reset or ENABLE carry
        INCOMPLETE.
      - ``plx_reset_midsweep`` and ``plx_enable_midsweep``
+   * - X7
+     - Stream-order components (first departure). GAP_R is raised from 1 to
+       3 while plots A [100, 103] and B [106, 110] are open. The next run,
+       [107, 112], touches both but has a higher key than B, so it joins B
+       alone and A ages. The two merge one sweep later, and with
+       GAP_AZ = 0 plot A closes on its own. With a fixed GAP_R and no
+       discarded boundary, open plots with no live boundary between them
+       lie at least GAP_R + 2 cells apart, so a run that touches both
+       starts below the upper one and stream order gives the closure.
+     - Low
+     - Not a fault in steady state. The specification keeps the rule and
+       states the late merge after GAP_R is raised. The fix of X9 removes
+       the other way in which such plots arise.
+     - ``plx_gap_r_raise``
+   * - X8
+     - Extent before merge (second departure). EXT_AZ = 4, GAP_R = 1. Plot
+       A [100, 105] began in sweep 10 and plot B [108, 110] in sweep 12.
+       In sweep 14 the run [100, 110] touches both. A spans 5 sweeps and
+       closes with TRUNCATED, and B takes the run and carries neither
+       TRUNCATED nor MERGED, although it holds sweeps 12 and 13 of the same
+       object. Every surviving plot passed the test, so no plot spans more
+       than EXT_AZ and the widths of X2 still hold.
+     - Low
+     - A plot that survives in a component where another plot closed by
+       extent takes TRUNCATED, so that both pieces of the object are marked.
+     - ``plx_extent_merge``
+   * - X9
+     - GAP_R = 1, SPLIT_DROP = 2.0, GAP_AZ = 2. In sweep 10 valleys cut
+       cells 100 .. 106 into A [100, 102], B [103, 104] and C [105, 106],
+       with boundaries at 102 and 104. B is not detected again and closes
+       in sweep 13. Neither boundary then has a plot between it and the
+       other, so both are discarded while A and C stay open. In sweep 14 a
+       shallow run 100 .. 106 merges A and C.
+     - Medium
+     - Consecutive boundaries with no plot between them are treated as
+       one, and the lowest of them is kept while open plots lie below and
+       above the group.
+     - ``plx_cut_middle_close``
+   * - X10
+     - Sink stalled and close queue full. Plot X closes and is dropped, and
+       the next close Y is queued with a lost count of 1. Y has one cell
+       with MIN_CELLS = 2 and is rejected. The interface specification
+       (Section 5.4) gives the next reported plot a lost count of 1, but the
+       report unit of the design description discards the count with Y.
+     - Medium
+     - The report unit adds the lost count of a rejected plot, saturating,
+       to the count of the next reported plot.
+     - ``plx_lost_rejected``
+   * - X11
+     - Plot ids. The design returns ids only from the report unit, so the
+       member id left over by a merge and the id of a close dropped at a
+       full queue are never freed, and the free-id FIFO runs dry with fewer
+       than PLOT_MAX plots open. Also, with PLOT_MAX open and the queue
+       full, the report unit pops a rejected plot and frees its queue entry
+       before its id is back. A plot that ages out then takes that entry,
+       and the next new plot finds all 2 PLOT_MAX ids held, by PLOT_MAX - 1
+       open plots, PLOT_MAX queued and one in flight. The pass has no rule
+       for an empty free-id FIFO.
+     - Medium
+     - The pass returns merged and dropped ids through the return buffer,
+       which takes one pass return and one report return per cycle. A queue
+       entry counts as used until its id is accepted back. The proof of id
+       conservation includes merges and drops.
+     - ``plx_id_churn`` and the formal id property at PLOT_MAX = 8
+   * - X12
+     - A live boundary at 99 separates plots [98, 99] and [100, 101]. The
+       next sweep's records wait in the input FIFO during the pass, then
+       START, DET 99 and DET 100 leave on consecutive cycles. The
+       association swaps the boundary banks when it takes START, and the
+       new head comes from the single-port RAM a cycle later. Until then
+       ``asc_bq_valid`` is low, which the run builder reads as no boundary,
+       so DET 100 joins and the run merges the two plots.
+     - Medium
+     - A head-ready signal from the association. The run builder takes no
+       DET after START until the new bank's head, or its emptiness, is
+       known.
+     - ``plx_cut_first_cell``, with the first detections of a sweep on a
+       live boundary and the FIFO backed up
+   * - X13
+     - ``pk_cfar`` is reset in the middle of the records of its sweep 500
+       and the radar then stops. The extractor's sweep 500 has no end, so
+       FLUSH and a cleared ENABLE wait for good and the open plots are
+       never reported. When records resume with group 0, sweep 500 ends
+       without its summary but is not incomplete, because summary 499 was
+       clean, although it lost its tail.
+     - Medium
+     - Every sweep that ends without its own summary is incomplete. For the
+       wait, open. Either a pending flush ends a sweep whose records have
+       stopped, with later records of that sequence number dropped as input
+       errors, or the specification states the wait and the recovery by
+       reset.
+     - ``plx_cfar_reset``, in the chained testbench
+   * - X14
+     - A sweep is in progress until its pass ends, and a record whose
+       sequence number differs from the sweep in progress ends it without a
+       summary. The first record of sweep s+1 arrives while the pass of s
+       still runs, so by that text it ends sweep s a second time, without a
+       summary, and the verdict of s is in doubt.
+     - Low
+     - Sweep boundaries are defined on the record stream alone. The state
+       in progress, until the pass ends, is used only for STATUS.SWEEP, the
+       flush and START.
+     - ``plx_back_to_back``, a summary followed at once by the next sweep
+   * - X15
+     - MIN_CELLS is written from 1 to 10 between sweeps s-1 and s, and a
+       plot of 5 cells ages out in the pass of s. The interface
+       specification qualifies it with the values of the last sweep
+       processed before it closed, which can be read as s-1 (reported) or
+       s (rejected). The design queues the values of s.
+     - Low
+     - The values are those of the sweep in whose pass the plot closed, or
+       of the sweep whose pass preceded the flush.
+     - ``plx_config_midsweep``
+   * - X16
+     - A write of 1 to CTRL.FLUSH in the cycle in which a flush ends sets
+       and clears the pending bit together. The table of concurrent
+       requests has no row for it.
+     - Low
+     - The write is a new request, and a second flush runs with FLUSH_DONE
+       set again at its end.
+     - ``plx_same_cycle``
+   * - X17
+     - The report path is said to be no slower than a sink that accepts
+       every beat, yet it takes a plot every 8 cycles and such a sink takes
+       a five-beat record every 5.
+     - Low
+     - State the actual budget. Closes per sweep cannot exceed the runs of
+       a sweep, at most L, and 8 L cycles fit in the sweep of 8 L + 77
+       cycles, so the close queue only absorbs bursts.
+     - ``plx_record`` with a sink that never stalls, and
+       ``plx_flush_full``
+   * - X18
+     - A reset of the extractor alone while a plot record is part sent
+       leaves one to four beats on ``m_axis`` without ``m_axis_tlast``. The
+       sink then reads them with the next record's beats as one record.
+     - Low
+     - The specification states that a record cut by reset ends without
+       ``m_axis_tlast`` and that the sink realigns at the next one.
+     - ``plx_reset_midsweep``, with the reset inside a record
 
 The review also noted that a plot closed by azimuth split keeps the sweeps
 from its valley up to the sweep before the rise, which biases its centroids
 toward the second target. The specification keeps that behaviour and states
 it.
+
+The budgets were recomputed for the specification. A hold of the input
+lasts at most 2 PLOT_MAX + 32 cycles (544 at PLOT_MAX = 256, 4,128 at
+2,048), in which ``pk_cfar`` sends at most 89 and 537 records against FIFO
+depths of 128 and 1,024. A pass at L = 64 takes at most about 420 cycles,
+flush included, against a sweep of 589, and at L = 4,096 about 5,400
+against 32,845. The widths hold with little margin. At 4,096 x 255 cells of
+weight 65,535 the sum of w reaches 6.845 x 10^10 against 2^36 = 6.872 x
+10^10, the sum of w da at most 2.243 x 10^15 against 2^51 = 2.252 x 10^15,
+and the sum of w r over one run at most 6.63 x 10^10 against 2^36. The range
+dividend 32 SWR + SW fits in 52 bits, and both quotients fit their 16 and
+20 bits.
