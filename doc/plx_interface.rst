@@ -91,26 +91,32 @@ with them.
 3.2 Sweeps
 ----------
 
-A sweep is in progress from its start until its pass ends (Section 4.4). A
-record with a sequence number different from the sweep in progress, or any
-record while no sweep is in progress, starts a sweep with that sequence
-number. A sweep ends in one of two ways:
+Sweeps are delimited by the record stream alone. A sweep is open from its
+first record until it ends. A record whose sequence number differs from that
+of the open sweep, or any record while no sweep is open, opens a sweep with
+that sequence number. A sweep ends in one of three ways:
 
-* at a summary record with its own sequence number, or
+* at a summary record with its own sequence number,
 * at a record with another sequence number, which ends it without a summary
-  and then starts the next sweep.
+  and then opens the next sweep, or
+* without a summary when it has stalled while a flush is due (Section 6.3).
 
-A summary record that starts a sweep also ends it at once, so a sweep with
-no detections still ages the open plots. The sweeps elapsed at a start are
+A summary record that opens a sweep also ends it at once, so a sweep with no
+detections still ages the open plots. The sweeps elapsed at an opening are
 d = (s - s_prev) mod 2^16, where s is the new sequence number and s_prev
-that of the previous sweep. Missing sequence numbers therefore age the open
-plots as well. The first sweep after reset, after ENABLE is set and after a
-flush has d = 1, and the list of open plots is empty at that point.
+that of the previous sweep of the stream. Missing sequence numbers therefore
+age the open plots as well. The first sweep after reset has d = 1. The list
+of open plots is empty for the first sweep after reset, after a flush and
+after ENABLE is set, so d has no effect there.
 
-Each sweep is processed with the configuration sampled at its start (GAP_R,
-GAP_AZ, SPLIT_DROP, EXT_R, EXT_AZ, MIN_CELLS, MIN_SWEEPS and CTRL.ENABLE).
-The next sweep is not started before the pass of the previous one and any
-flush have ended. Its records wait in the input FIFO meanwhile.
+The sweeps are processed in stream order. A sweep starts when the pass of
+the previous sweep and any flush that is due have ended, and it is in
+progress from its start until its own pass ends (Section 4.4). Its records
+wait in the input FIFO until then. Whether a sweep is in progress decides
+only STATUS.SWEEP, when a flush runs and when the next sweep starts. It has
+no effect on where a sweep ends. Each sweep is processed with the
+configuration sampled at its start (GAP_R, GAP_AZ, SPLIT_DROP, EXT_R,
+EXT_AZ, MIN_CELLS, MIN_SWEEPS and CTRL.ENABLE).
 
 3.3 Incomplete sweeps
 ---------------------
@@ -120,15 +126,14 @@ A sweep is incomplete when any of the following holds:
 * it is the first sweep started after reset, or the first that starts with
   ENABLE set while STATUS.ENABLED is clear,
 * it ends at its own summary and that summary has OVERFLOW or MERGED set,
-* it ends without its own summary, and the last summary received before it
-  started had OVERFLOW or MERGED set. The last summary received is the last
-  that passed the checks of Section 3.4 since reset, whether ENABLE was in
-  force or not and across flushes.
+* it ends without its own summary.
 
-The last rule follows from ``pk_cfar``, which merges a summary that finds its
-queue full into an earlier one, so the sweeps after a merged summary arrive
-without summaries of their own. Every plot extended or started in an
-incomplete sweep carries INCOMPLETE. The flag is known only at the sweep's
+A sweep arrives without its summary when ``pk_cfar`` merged that summary into
+an earlier one because its queue was full, or when ``pk_cfar`` was reset
+during the sweep. A sweep also ends without it when its records stop
+(Section 6.3). In none of these cases can the extractor tell whether records
+of the sweep were lost. Every plot extended or started in an incomplete
+sweep carries INCOMPLETE. The flag is known only at the sweep's
 end and is applied in the next pass or flush, before the plot can close.
 
 3.4 Input errors
@@ -225,14 +230,16 @@ boundary with the plot below it, and the pass writes the boundaries in range
 order into the boundary queue from which the next sweep's run builder reads
 them.
 
-A boundary is kept by a pass when the new list receives a plot between it and
-the boundary or list end below it, and another between it and the boundary or
-list end above it. It is discarded otherwise. New cuts from the current sweep
-follow the same rule. The neighbouring boundaries and list ends of this rule
-are taken among every boundary of the pass, old and new, before any of them
-is discarded. A plot that replaces a neighbour of a boundary, whether
+The boundaries of a pass, old and new, are grouped before any of them is
+discarded. A group is a maximal set of boundaries with no plot of the new
+list between them in stream order. A group is kept when the new list
+receives a plot below it and a plot above it, and then only its lowest
+boundary, with its kind, stays live. Otherwise every boundary of the group is
+discarded. The new list thus holds at most one boundary between two
+neighbouring plots. A plot that replaces a neighbour of a boundary, whether
 it starts from a run, by an azimuth split, by an extent close or by a merge,
-therefore keeps that boundary alive.
+keeps that boundary alive. So does the close of a plot that lay between two
+boundaries, while open plots remain below and above them.
 
 4.4 Association
 ---------------
@@ -258,6 +265,16 @@ A component therefore holds one plot alone, one run alone, or at least one
 plot and at least one run, and each joining item touches an earlier item of
 the component.
 
+While GAP_R has not been raised since the oldest open plot started, a
+component is the whole set of runs and plots that touch, directly or through
+each other. Two neighbouring open plots with no live boundary between them
+then lie at least GAP_R + 2 cells apart, so a run that touches both has a
+lower key than the upper one. After GAP_R is raised, a run can touch two such
+plots and still have a higher key than the upper one. It then joins the upper
+plot alone, and the lower plot ages. The two merge only in a later sweep in
+which a run touches both while the lower plot is still open. This late merge
+is the specified behaviour.
+
 4.5 Rules within one component
 ------------------------------
 
@@ -274,9 +291,10 @@ which they take effect, and closes leave in this order too.
    when (s - first) mod 2^16 + 1 > EXT_AZ, where first is the sequence number
    of its first sweep. The test is made at the plot's arrival, or for the
    first plot of a component at the arrival of the first run. The closed plot
-   still links the component. A plot that the component's runs start, by
-   rule 5 or rule 7, takes TRUNCATED, and a merged plot that survives does
-   not.
+   still links the component. When any plot of the component closes by this
+   rule, the plots that leave the component also take TRUNCATED. These are
+   the merged plot of rule 4, whether rule 5 closes it or rule 6 extends it,
+   and the plot that the runs start by rule 5 or rule 7.
 4. **Merge.** The remaining plots of the component merge into one in stream
    order. Counts and sums add, ranges and azimuths combine as in Section 5.3,
    and the higher peak is kept, the one met first on a tie. The merged plot
@@ -342,8 +360,8 @@ flush closes the open plots in list order, which is range order.
 
 Closed plots wait in a close queue of PLOT_MAX entries. The report path holds
 at most two plots more, one whose record is being computed and one whose
-beats are being sent, and frees a queue entry only when it has taken the
-plot's sums. A plot that closes while the queue is full is dropped, counted in
+beats are being sent. A queue entry stays in use until the report path has
+taken the plot's sums and the plot's storage has been released to the pass. A plot that closes while the queue is full is dropped, counted in
 CNT_DROPPED and raises IRQ_STATUS.DROPPED. Nothing in the pass waits for the
 sink.
 
@@ -354,8 +372,10 @@ A closed plot is reported when its cell count is at least MIN_CELLS and it
 spans at least MIN_SWEEPS sweeps. Otherwise it is discarded and counted in
 CNT_REJECTED. Qualification is applied as the report path takes the plot
 from the close queue, so a plot dropped at a full queue is counted in
-CNT_DROPPED alone, whether or not it would have qualified. The values used are those sampled at the start of the last
-sweep processed before the plot closed.
+CNT_DROPPED alone, whether or not it would have qualified. The values used are
+those sampled at the start of the sweep in whose pass the plot closed. For a
+plot closed by a flush they are those of the last sweep that started before
+the flush.
 
 5.3 Sums and centroids
 ----------------------
@@ -422,8 +442,10 @@ Beat   Bits     Field
 =====  =======  =============================================================
 
 The plots lost before a record are those dropped at a full close queue after
-the previous reported plot closed and before this one closed. FLUSHED marks
-a plot closed by a flush.
+the previous reported plot closed and before this one closed. A rejected
+plot does not end that interval, so the drops counted before it are carried,
+saturating at 65,535, to the next reported plot. FLUSHED marks a plot closed
+by a flush.
 
 5.5 Output stream
 -----------------
@@ -431,7 +453,13 @@ a plot closed by a flush.
 ``m_axis_tvalid`` stays high from the first beat of a record to its fifth and
 the beats do not change while ``m_axis_tready`` is low. Records are never
 split. The report path takes at most one plot every 8 cycles from the close
-queue, which is no slower than a sink that accepts every beat.
+queue, while a sink that accepts every beat would take one every 5. The
+budget is set by the sweeps instead. Every plot starts from a run, and a
+sweep of L cells holds at most L runs and lasts 8 L + 77 cycles at
+``pk_cfar``, so over any stretch of sweeps no more plots close than the
+report path can take, apart from the plots already open at its start. With a
+sink that accepts every beat, the close queue therefore only absorbs bursts,
+such as a flush or the age-out of many plots in one pass.
 
 6 Registers
 ===========
@@ -503,10 +531,20 @@ IRQ_STATUS and IRQ_ENABLE read as 0 and are ignored on write.
 --------------------------
 
 ENABLE is sampled at each sweep start. A sweep that starts with ENABLE clear
-is consumed and counted without forming plots. While no sweep is in
-progress, and before the next one starts, a flush is run when FLUSH is
-pending, or when ENABLE is clear and STATUS.ENABLED is set. A sweep that was
-started with ENABLE set thus completes its pass before the flush.
+is consumed and counted without forming plots. A flush is due when FLUSH is
+pending, or when ENABLE is clear and STATUS.ENABLED is set. It runs while no
+sweep is in progress, before the next one starts, so a sweep that has started
+completes its pass before the flush.
+
+An open sweep has stalled when the input FIFO holds none of its records and
+no beat has been accepted on ``s_axis`` for 65,536 cycles. When a flush is
+due and the open sweep has stalled, the sweep ends at once without its
+summary, so it is incomplete. Its pass runs and the flush follows. A later
+record with its sequence number is an input error (Section 3.4). A sweep of
+``pk_cfar`` lasts at most 32,845 cycles, so a sweep whose records are still
+coming never stalls. The rule ends a sweep whose source has stopped, for
+example after a reset of ``pk_cfar`` alone, which would otherwise hold the
+flush and the open plots for good.
 
 A flush closes every open plot with FLUSHED in list order, empties the list
 and the boundary queue, and takes at most PLOT_MAX cycles. It applies rule 1
@@ -515,7 +553,8 @@ like any others. When it ends, FLUSH reads 0 again and
 IRQ_STATUS.FLUSH_DONE is set. STATUS.ENABLED is set when a sweep starts with
 ENABLE set and cleared when a flush ends with ENABLE clear.
 Writing 1 to FLUSH requests a flush. It reads 1 until the flush ends, and a
-further request while it is pending has no effect. A flush with no open
+further request while it is pending has no effect. A request written in the
+cycle in which a flush ends is a new one (Section 7). A flush with no open
 plots still completes and sets FLUSH_DONE.
 
 6.4 STATUS
@@ -562,6 +601,11 @@ Requests in one cycle                            Outcome
 Configuration write and a sweep start            The sweep uses the value before the write
 ENABLE write and a sweep start                   The sweep sees the old ENABLE
 FLUSH write and the end of a pass                The flush runs before the next sweep starts
+FLUSH write and the end of a flush               The write is a new request. FLUSH stays 1,
+                                                 and a second flush runs before the next
+                                                 sweep starts and sets FLUSH_DONE again
+A beat accepted and the stall of the open        The sweep does not stall, and the count of
+sweep                                            idle cycles starts again
 A waiting flush and a waiting sweep start        The flush runs first
 FLUSH while ENABLE is clear                      The flush runs and sets FLUSH_DONE, with no
                                                  plots to close once the list is empty
@@ -594,14 +638,21 @@ rises, and an input beat or an APB access is accepted from that cycle.
 A reset of the extractor alone discards every open and closed plot and every
 record in flight without a record or a count, and leaves ``pk_cfar``
 running. ``pk_cfar`` sees ``s_axis_tready`` low and reports what it loses as
-its own overflow. The first sweep seen after reset is incomplete, and a record
-cut by the reset costs one input error.
+its own overflow. The first sweep seen after reset is incomplete, and an input
+record cut by the reset costs one input error.
+
+A plot record cut by the reset ends without ``m_axis_tlast``. The sink
+realigns at the next ``m_axis_tlast``, so it receives the beats of the cut
+record and those of the first record sent after the reset as one record of
+six to nine beats. A sink that checks the length discards them together,
+which loses that first record as well.
 
 9 Worked examples
 =================
 
-In both examples ENABLE was set before an empty sweep that precedes the
-first sweep shown, so no plot carries INCOMPLETE.
+In both examples every sweep ends at its own summary with no flag set, and
+ENABLE was set before an empty sweep that precedes the first sweep shown, so
+no plot carries INCOMPLETE.
 
 9.1 Valley split and a sticky cut
 ---------------------------------
