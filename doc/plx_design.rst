@@ -25,8 +25,8 @@ The units are listed in the table below.
 Unit          Contents
 ============  =============================================================
 pk_plx_in     Record parser and checks, input FIFO, sweep boundaries,
-              elapsed sweeps, incomplete verdicts, configuration sampling,
-              ENABLE and flush sequencing
+              elapsed sweeps, incomplete verdicts, stalled sweeps,
+              configuration sampling, ENABLE and flush sequencing
 pk_plx_run    Runs, valley split, extent cut, boundary queue reader
 pk_plx_asc    Association pass, merge, ageing, azimuth split and extent,
               capacity, list banks, boundary queue, plot store, free ids
@@ -74,8 +74,30 @@ MIN_SWEEPS and the flags to add (FLUSHED and the lazy INCOMPLETE).
 
 The free-id FIFO starts full by counting. After reset its head comes from a
 counter over 0 .. 2 PLOT_MAX - 1, and the RAM is read only once ids have
-been returned to it, so it needs no initialisation. A returned id waits in a
-two-entry buffer for a cycle with no read.
+been returned to it, so it needs no initialisation.
+
+Ids come back from two places. The pass returns the id left over by a merge
+and the id of a close dropped at a full queue, and the report unit returns
+the id of every plot it takes from the queue. Both enter a return buffer of
+PLX_RET_DEPTH (2) entries. The buffer takes a pass return in every cycle and
+a report return in any cycle that it starts with at most one id, which
+``asc_id_ready`` shows. In every cycle in which it holds an id it passes the
+oldest one on, to an allocation, to an empty head or otherwise to the RAM.
+It therefore never holds more than two. An allocation takes the oldest
+buffered id, or the head when the buffer is empty. The RAM is written only
+while the head is full and is read to refill the head, so the head is empty
+only while the RAM is empty and a refill keeps pace with one allocation per
+cycle.
+
+No allocation finds the free ids exhausted. Rule 7 allocates only while at
+most PLOT_MAX - 1 plots are open, counting every close and merge earlier in
+the pass. The close queue holds at most PLOT_MAX ids, because it counts an
+entry as used until the report unit's return of that entry's id has been
+accepted. Every other id of the 2 PLOT_MAX is in the return buffer, at the
+head or in the RAM, and the pass puts an id into the buffer in the cycle in
+which it frees it. At least one id is therefore free at every allocation,
+and it is in the buffer or at the head. The pass has no path for a missing
+id, and an assertion checks that one is always there.
 
 3 Rates
 =======
@@ -86,11 +108,13 @@ sends at most 20 records back to back (its detection FIFO and summary queue)
 and after that one record per 8 cycles.
 
 The run builder takes one detection per cycle and pops one boundary per
-cycle when the head boundary lies below the detection. The pass takes one
-stream item per cycle. A plot and its boundary form one item when no run
-lies between them, and so do a run and its new cut. Store accesses of the
-pass add one cycle for each plot that joins a component with a run and one
-for each store write, and these are paced by the runs.
+cycle when the head boundary lies below the detection. After START it waits
+for the new boundary head, which takes two cycles and is counted in
+PLX_PASS_LAT. The pass takes one stream item per cycle. A plot and its
+boundary form one item when no run lies between them, and so do a run and
+its new cut. Store accesses of the pass add one cycle for each plot that
+joins a component with a run and one for each store write, and these are
+paced by the runs.
 
 The input is held while a pass ends and a flush runs. After the last record
 of a sweep, the pass walks the rest of the old list in at most PLOT_MAX
@@ -102,8 +126,13 @@ that figure rounded up to a power of two. Per sweep the work is bounded by
 the sweep's length as well, because open plots hold disjoint intervals, so
 the FIFO drains within every sweep of ``pk_cfar`` from 64 to 4,096 cells.
 
-The report path takes one plot every PLX_SLOT (8) cycles, which matches a
-sink that accepts every beat of five-beat records.
+The report path takes one plot every PLX_SLOT (8) cycles, which is slower
+than a sink that accepts every beat of five-beat records. It keeps pace with
+the sweeps instead. Every plot starts from a run, a sweep of L cells holds at
+most L runs, and it lasts 8 L + 77 cycles at ``pk_cfar``, so the close queue
+only absorbs bursts such as a flush. The report unit can also wait for an id
+return while the pass returns an id in every cycle, which delays the queue
+but never the pass.
 
 4 Unit interfaces
 =================
@@ -119,16 +148,27 @@ takes ``clk`` and the synchronized reset ``rst_sync_n``.
 -------------
 
 The parser checks each record as it arrives and counts it, so the counts
-follow the port. It also finds the sweep boundaries and writes into the
-FIFO, with each record, whether it ends the sweep in progress without a
-summary, whether it starts a sweep, the elapsed sweeps d and the verdict of
-a sweep that it ends. The sequencer behind the FIFO issues START, DET and
-END items to ``pk_plx_run``. It issues a START only when no sweep is in
-progress, and a sweep is in progress from its START until
-``asc_pass_done``. Between sweeps it runs a flush when one is due
-(``in_flush``, then wait for ``asc_flush_done``), and it serves a due flush
-before a waiting START. While ``in_enabled`` is low, it issues no items and
-only counts. The ports are listed in the table below.
+follow the port. It also finds the sweep boundaries on the record stream
+alone, from the open sweep's sequence number, and writes into the FIFO, with
+each record, whether it ends the open sweep without a summary, whether it
+opens a sweep, the elapsed sweeps d and the verdict of a sweep that it ends.
+A sweep that ends without its own summary is always incomplete, so the
+parser keeps no summary flags beyond the record in hand. The sequencer
+behind the FIFO issues START, DET and END items to ``pk_plx_run``. It issues
+a START only when no sweep is in progress, and a sweep is in progress from
+its START until ``asc_pass_done``. This state drives STATUS.SWEEP and the
+flush order and never ends a sweep. Between sweeps it runs a flush when one
+is due (``in_flush``, then wait for ``asc_flush_done``), and it serves a due
+flush before a waiting START. While ``in_enabled`` is low, it issues no items
+and only counts.
+
+A counter of the cycles since the last beat accepted on ``s_axis`` marks the
+open sweep as stalled once it reaches PLX_STALL_CYCLES with the FIFO empty.
+When a flush is due and the open sweep has stalled, the sequencer issues an
+END with ``in_incomplete`` set, the parser records that sequence number as
+the last ended sweep, and the flush runs after the pass. A beat accepted in
+the cycle of the stall restarts the count instead. The ports are listed in
+the table below.
 
 =====================  =====  ====  =========================================
 Port                   Width  Dir   Description
@@ -173,14 +213,21 @@ in_sweep_end           1      out   Pulse, a sweep ended
 The run builder passes START and END through in order and turns DET items
 into RUN items. It emits at most one RUN per DET, plus the last run at END,
 so it stalls only when ``pk_plx_asc`` does. The boundary queue head is
-presented by ``pk_plx_asc`` from the bank that the previous pass wrote. The
-ports are listed in the table below.
+presented by ``pk_plx_asc`` from the bank that the previous pass wrote.
+``pk_plx_asc`` clears ``asc_bq_loaded`` when it takes START and sets it once
+the head of the new bank, or its emptiness, is on ``asc_bq_valid``,
+``asc_bq_pos`` and ``asc_bq_kind``. The run builder takes no DET from the
+cycle in which it offers START until ``asc_bq_loaded`` is high in a cycle
+after START was taken, so the first detections of a sweep always see the
+live boundaries. ``asc_bq_loaded`` is low in reset. The ports are listed in
+the table below.
 
 =====================  =====  ====  =========================================
 Port                   Width  Dir   Description
 =====================  =====  ====  =========================================
 in_*                   --     in    Item stream and held sweep fields
 run_in_ready           1      out   Item accepted
+asc_bq_loaded          1      in    The head of this sweep's bank is shown
 asc_bq_valid           1      in    A boundary is at the head
 asc_bq_pos             12     in    Boundary b, between b and b+1
 asc_bq_kind            1      in    Valley (0) or extent (1)
@@ -214,8 +261,10 @@ The association unit runs the pass of the interface specification, Section
 boundary queue banks and latches the sweep fields. On END it walks the rest
 of the old list, writes the last held entry and pulses ``asc_pass_done``. On
 ``in_flush`` it walks the list, pushes every plot to the close queue with
-FLUSHED, empties the list and pulses ``asc_flush_done``. The ports are listed
-in the table below.
+FLUSHED, empties the list and pulses ``asc_flush_done``. The qualification
+values pushed with a close are those of the sweep of the pass, held on
+``in_cfg_*`` until the next START, so a flush pushes those of the last sweep
+that started before it. The ports are listed in the table below.
 
 =====================  =====  ====  =========================================
 Port                   Width  Dir   Description
@@ -241,7 +290,8 @@ asc_st_rvalid          1      out   Store entry valid, one cycle after grant
 asc_st_rdata           377    out   Store entry
 fin_id_free            1      in    Return an id
 fin_id                 9      in    Id returned
-asc_id_ready           1      out   Id accepted
+asc_id_ready           1      out   Id accepted, high while the return
+                                    buffer holds at most one id
 asc_open               13     out   Open plots
 asc_plot_full          1      out   Pulse, a plot was not started
 asc_dropped            1      out   Pulse, a close was dropped
@@ -252,8 +302,12 @@ component (whether it holds a run and a plot, the largest hi of its plots
 and of its runs, the first plot's pending extent test, the truncated flag
 and the count of merged plots), one accumulator for the merged plot and one
 for the runs, the held list entry with its boundary, the pending boundary
-and a flag saying that an entry was written since the last boundary, the
-open count, the drop count and the previous sweep's verdict.
+group and a flag saying that an entry was written below it, the open count,
+the drop count and the previous sweep's verdict. The pending group keeps
+only its lowest boundary, and a boundary that arrives before any entry is
+written above the group joins it and is dropped. The truncated flag, set by
+any extent close of the component, is ORed into the merged plot and into a
+plot that the runs start when the component ends.
 
 The pass schedule is given in the table below, by stage.
 
@@ -266,13 +320,17 @@ A1     Component decision, age and extent tests, store read of a joining
 A2     Store data. Rebase of the accumulator or the member, one 36 x 16
        multiplier
 A3     Accumulate. At the component's end: split test, SWA update of the
-       extending sweep (second use of the multiplier), id allocation
-A4     Store writes (a split close, then the plot), close queue push, list
-       write of the entry held from the previous component, boundary keep
+       extending sweep (second use of the multiplier)
+A4     Store writes (a split close, then the plot), id allocation and
+       return, close queue push, list write of the entry held from the
+       previous component, boundary keep
 =====  ====================================================================
 
 An item waits in A0 while a store write of the previous component holds the
-port, so a component with runs costs at most one stall cycle per write.
+port, so a component with runs costs at most one stall cycle per write. A4
+makes at most one id event per cycle: the allocation for a new plot with its
+store write, the return of a merge member's id, or the return of the id of a
+dropped close.
 
 4.5 pk_plx_fin
 --------------
@@ -280,15 +338,20 @@ port, so a component with runs costs at most one stall cycle per write.
 The report unit pops the close queue, reads the plot's store entry, returns
 the id, qualifies the plot and, when it is reported, divides and packs the
 record. It holds at most PLX_FIN_HELD (2) qualified plots after the queue:
-one in the dividers and one whose beats are being sent. A queue entry is
-freed in the cycle its store entry arrives. The ports are listed in the table
-below.
+one in the dividers and one whose beats are being sent. The id is offered on
+``fin_id_free`` in the cycle the store entry arrives and held until
+``asc_id_ready``, and the queue entry is freed in the cycle in which the id
+is accepted. The next entry is not popped while an id waits. The lost count
+of a rejected plot is added, saturating at 65,535, to a carried count, which
+the next reported plot adds to its own before the carried count is cleared.
+The ports are listed in the table below.
 
 =====================  =====  ====  =========================================
 Port                   Width  Dir   Description
 =====================  =====  ====  =========================================
 asc_cq_*               --     in    Close queue push side (4.4)
-fin_cq_full            1      out   Occupancy is PLOT_MAX
+fin_cq_full            1      out   Occupancy is PLOT_MAX, counting
+                                    entries until their ids are accepted
 fin_st_*, asc_st_*     --     --    Store read port (4.4)
 fin_id_*               --     --    Id return with asc_id_ready (4.4)
 m_axis_*               --     --    Output stream of the top
@@ -308,9 +371,10 @@ the pair keeps the PLX_SLOT rate. The dividend is 32 SWR + SW or
 
 The register unit decodes APB4 as in the interface specification, Section 6,
 and drives the configuration and CTRL fields to ``pk_plx_in``. FLUSH pending
-clears on ``asc_flush_done``. The event pulses of the other units increment
-the counters and set IRQ_STATUS bits, and ``irq`` is registered. The ports are
-listed in the table below.
+clears on ``asc_flush_done`` unless FLUSH is written with 1 in the same
+cycle, which leaves it set for a second flush. The event pulses of the other
+units increment the counters and set IRQ_STATUS bits, and ``irq`` is
+registered. The ports are listed in the table below.
 
 =====================  =====  ====  =========================================
 Port                   Width  Dir   Description
@@ -338,8 +402,11 @@ irq                    1      out   Interrupt
 Each handshake carries a stability assertion. The units also assert that the
 old list is read in ascending lo with disjoint intervals, that boundary
 positions rise within a bank, that no id is allocated twice or returned
-while free, that the close queue and input FIFO never push when full, and
-that the open count equals the entries written by the last pass.
+while free, that a free id is there at every allocation, that the return
+buffer never holds more than two ids, that the close queue and input FIFO
+never push when full, that the run builder takes no DET while
+``asc_bq_loaded`` is low, and that the open count equals the entries written
+by the last pass.
 
 6 Open points
 =============
