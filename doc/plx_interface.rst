@@ -361,7 +361,8 @@ flush closes the open plots in list order, which is range order.
 Closed plots wait in a close queue of PLOT_MAX entries. The report path holds
 at most two plots more, one whose record is being computed and one whose
 beats are being sent. A queue entry stays in use until the report path has
-taken the plot's sums and the plot's storage has been released to the pass. A plot that closes while the queue is full is dropped, counted in
+taken the plot's sums and the plot's storage has been released to the pass.
+A plot that closes while the queue is full is dropped, counted in
 CNT_DROPPED and raises IRQ_STATUS.DROPPED. Nothing in the pass waits for the
 sink.
 
