@@ -143,8 +143,8 @@ depart from it in two places. Components are formed in stream order rather
 than as the full closure of touching runs and plots, and the azimuth extent
 is tested on each plot before it merges. Both changes, and the specification
 as a whole, were reviewed again in the same way. Rows X7 to X18 give the
-result. Their fixes are proposals that the specification has not yet taken
-up, and the cases named for them are planned and have not yet run.
+result, and the specification and design description apply their fixes.
+The cases named for them are planned and have not yet run.
 
 .. list-table::
    :header-rows: 1
@@ -221,9 +221,11 @@ up, and the cases named for them are planned and have not yet run.
        lie at least GAP_R + 2 cells apart, so a run that touches both
        starts below the upper one and stream order gives the closure.
      - Low
-     - Not a fault in steady state. The specification keeps the rule and
-       states the late merge after GAP_R is raised. The fix of X9 removes
-       the other way in which such plots arise.
+     - None in steady state. The rule is kept, and the specification states
+       that components are the whole closure while GAP_R has not been
+       raised, and that after a raise the two plots merge only in a later
+       sweep. The boundary groups of X9 remove the other way in which such
+       plots arise.
      - ``plx_gap_r_raise``
    * - X8
      - Extent before merge (second departure). EXT_AZ = 4, GAP_R = 1. Plot
@@ -234,8 +236,9 @@ up, and the cases named for them are planned and have not yet run.
        object. Every surviving plot passed the test, so no plot spans more
        than EXT_AZ and the widths of X2 still hold.
      - Low
-     - A plot that survives in a component where another plot closed by
-       extent takes TRUNCATED, so that both pieces of the object are marked.
+     - When a plot of a component closes by extent, the merged plot takes
+       TRUNCATED whether it is extended or closed by split, and so does a
+       plot that the runs start.
      - ``plx_extent_merge``
    * - X9
      - GAP_R = 1, SPLIT_DROP = 2.0, GAP_AZ = 2. In sweep 10 valleys cut
@@ -245,9 +248,10 @@ up, and the cases named for them are planned and have not yet run.
        other, so both are discarded while A and C stay open. In sweep 14 a
        shallow run 100 .. 106 merges A and C.
      - Medium
-     - Consecutive boundaries with no plot between them are treated as
-       one, and the lowest of them is kept while open plots lie below and
-       above the group.
+     - Boundaries with no plot of the new list between them form a group.
+       Its lowest boundary stays live while the new list has a plot below
+       and above it, so the list holds at most one boundary between two
+       neighbouring plots.
      - ``plx_cut_middle_close``
    * - X10
      - Sink stalled and close queue full. Plot X closes and is dropped, and
@@ -256,8 +260,9 @@ up, and the cases named for them are planned and have not yet run.
        (Section 5.4) gives the next reported plot a lost count of 1, but the
        report unit of the design description discards the count with Y.
      - Medium
-     - The report unit adds the lost count of a rejected plot, saturating,
-       to the count of the next reported plot.
+     - A rejected plot does not end the interval of the lost count. The
+       report unit carries its count, saturating, to the next reported
+       plot.
      - ``plx_lost_rejected``
    * - X11
      - Plot ids. The design returns ids only from the report unit, so the
@@ -270,10 +275,13 @@ up, and the cases named for them are planned and have not yet run.
        open plots, PLOT_MAX queued and one in flight. The pass has no rule
        for an empty free-id FIFO.
      - Medium
-     - The pass returns merged and dropped ids through the return buffer,
-       which takes one pass return and one report return per cycle. A queue
-       entry counts as used until its id is accepted back. The proof of id
-       conservation includes merges and drops.
+     - The pass returns merge members and dropped closes, at most one id
+       per cycle, into a two-entry return buffer that also takes a report
+       return while it holds at most one id. A queue entry counts as used
+       until its id is accepted. At an allocation at most PLOT_MAX - 1
+       plots are open and the queue holds at most PLOT_MAX ids, so one of
+       the 2 PLOT_MAX ids is free, in the buffer or at the head. An
+       assertion checks it, and the id proof includes merges and drops.
      - ``plx_id_churn`` and the formal id property at PLOT_MAX = 8
    * - X12
      - A live boundary at 99 separates plots [98, 99] and [100, 101]. The
@@ -284,9 +292,9 @@ up, and the cases named for them are planned and have not yet run.
        ``asc_bq_valid`` is low, which the run builder reads as no boundary,
        so DET 100 joins and the run merges the two plots.
      - Medium
-     - A head-ready signal from the association. The run builder takes no
-       DET after START until the new bank's head, or its emptiness, is
-       known.
+     - A new port, ``asc_bq_loaded``, which the association clears when it
+       takes START and sets when the new bank's head, or its emptiness, is
+       shown. The run builder takes no DET after START until it is high.
      - ``plx_cut_first_cell``, with the first detections of a sweep on a
        live boundary and the FIFO backed up
    * - X13
@@ -297,11 +305,13 @@ up, and the cases named for them are planned and have not yet run.
        without its summary but is not incomplete, because summary 499 was
        clean, although it lost its tail.
      - Medium
-     - Every sweep that ends without its own summary is incomplete. For the
-       wait, open. Either a pending flush ends a sweep whose records have
-       stopped, with later records of that sequence number dropped as input
-       errors, or the specification states the wait and the recovery by
-       reset.
+     - Every sweep that ends without its own summary is incomplete. An open
+       sweep stalls when the input FIFO holds none of its records and no
+       beat has arrived for 65,536 cycles, about twice the longest sweep
+       of ``pk_cfar``.
+       A pending FLUSH or a cleared ENABLE ends a stalled sweep without its
+       summary, and later records of that sequence number are input
+       errors.
      - ``plx_cfar_reset``, in the chained testbench
    * - X14
      - A sweep is in progress until its pass ends, and a record whose
@@ -310,9 +320,9 @@ up, and the cases named for them are planned and have not yet run.
        still runs, so by that text it ends sweep s a second time, without a
        summary, and the verdict of s is in doubt.
      - Low
-     - Sweep boundaries are defined on the record stream alone. The state
-       in progress, until the pass ends, is used only for STATUS.SWEEP, the
-       flush and START.
+     - Sweeps are delimited by the record stream alone. Whether a sweep is
+       in progress, until its pass ends, decides only STATUS.SWEEP, when a
+       flush runs and when the next sweep starts.
      - ``plx_back_to_back``, a summary followed at once by the next sweep
    * - X15
      - MIN_CELLS is written from 1 to 10 between sweeps s-1 and s, and a
@@ -321,25 +331,26 @@ up, and the cases named for them are planned and have not yet run.
        processed before it closed, which can be read as s-1 (reported) or
        s (rejected). The design queues the values of s.
      - Low
-     - The values are those of the sweep in whose pass the plot closed, or
-       of the sweep whose pass preceded the flush.
+     - The values are those of the sweep in whose pass the plot closed, and
+       for a flush those of the last sweep that started before it.
      - ``plx_config_midsweep``
    * - X16
      - A write of 1 to CTRL.FLUSH in the cycle in which a flush ends sets
        and clears the pending bit together. The table of concurrent
        requests has no row for it.
      - Low
-     - The write is a new request, and a second flush runs with FLUSH_DONE
-       set again at its end.
+     - A row of the concurrency table. The write is a new request, and a
+       second flush runs and sets FLUSH_DONE again at its end.
      - ``plx_same_cycle``
    * - X17
      - The report path is said to be no slower than a sink that accepts
        every beat, yet it takes a plot every 8 cycles and such a sink takes
        a five-beat record every 5.
      - Low
-     - State the actual budget. Closes per sweep cannot exceed the runs of
-       a sweep, at most L, and 8 L cycles fit in the sweep of 8 L + 77
-       cycles, so the close queue only absorbs bursts.
+     - The rate text now says that such a sink is faster and that the
+       sweeps set the budget. Every plot starts from a run, a sweep of L
+       cells holds at most L runs and lasts 8 L + 77 cycles, so the close
+       queue only absorbs bursts.
      - ``plx_record`` with a sink that never stalls, and
        ``plx_flush_full``
    * - X18
@@ -348,7 +359,9 @@ up, and the cases named for them are planned and have not yet run.
        sink then reads them with the next record's beats as one record.
      - Low
      - The specification states that a record cut by reset ends without
-       ``m_axis_tlast`` and that the sink realigns at the next one.
+       ``m_axis_tlast``, that the sink realigns at the next one, and that a
+       sink checking the length discards the first record after the reset
+       with it.
      - ``plx_reset_midsweep``, with the reset inside a record
 
 The review also noted that a plot closed by azimuth split keeps the sweeps
