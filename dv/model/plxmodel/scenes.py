@@ -11,6 +11,7 @@ threshold BASE.
 """
 from dataclasses import dataclass, field
 
+from . import regs
 from .records import FLAG_MERGED, FLAG_OVERFLOW, StreamBuilder
 from .scene import (CircularScan, Scene, SectorScan, Target, TimeBase,
                     cfar_set, q610)
@@ -54,8 +55,9 @@ class PlxScene:
     """Input records and the extractor settings of one scene.
 
     settings are written before the first record, then ENABLE is set.
-    writes are (anchor, field, value) triples, the anchor as in the case
-    folder's apb.txt (r<n> after n records, c<n> at cycle n). sink_stall
+    writes are (position, anchor, field, value): the model applies the write
+    before record `position`, and the testbench issues it at the anchor of
+    the case folder's apb.txt. sink_stall
     holds the plot sink's tready low over a (first, last) cycle range.
     """
     name: str
@@ -143,29 +145,36 @@ def overflow_merged(seed=SEEDS["overflow_merged"]):
 # -----------------------------------------------------------------------------
 # Scenes written directly
 # -----------------------------------------------------------------------------
-# Two boats side by side in range, cells 100..110 and 111..121.
-BOAT_A = (2.0, 3.0, 4.0, 5.0, 5.5, 6.0, 5.5, 5.0, 4.5, 4.0)
-BOAT_B = (5.0, 5.5, 6.0, 5.5, 5.0, 4.5, 4.0, 3.0, 2.5, 2.0)
-DEEP = (2.5, 4.0)
-SHALLOW = (5.7, 5.8)
+# Two boats side by side in range, cells 100..110 and 111..121. The deep
+# profile has a valley at 110 that cuts at SPLIT_DROP = 1.0, and the shallow
+# one stays within 0.5 of both peaks from 105 to 115.
+DEEP_A = (2.0, 3.0, 4.0, 5.0, 5.5, 6.0, 5.5, 5.0, 4.5, 4.0, 2.5)
+DEEP_B = (4.0, 5.0, 5.5, 6.0, 5.5, 5.0, 4.5, 4.0, 3.0, 2.5, 2.0)
+SHALLOW_A = (2.0, 3.0, 4.0, 5.0, 5.5, 6.0, 5.9, 5.8, 5.7, 5.6, 5.5)
+SHALLOW_B = (5.6, 5.7, 5.8, 5.9, 6.0, 5.5, 5.0, 4.5, 4.0, 3.0, 2.0)
 
 
-def boats(valley, a_drop=0.0, a=True, b=True):
-    """Cells 100..121: boat A, its valley cell, B's first cell, boat B."""
-    offsets = []
+def boats(deep, a_drop=0.0, a=True, b=True):
+    """Detections of boat A (lowered by a_drop) and boat B."""
+    out = []
     if a:
-        offsets += [v - a_drop for v in BOAT_A + valley[:1]]
+        out += cells(100, [v - a_drop for v in (DEEP_A if deep else SHALLOW_A)])
     if b:
-        offsets += [valley[1]] + list(BOAT_B)
-    first = 100 if a else 111
-    return cells(first, offsets)
+        out += cells(111, DEEP_B if deep else SHALLOW_B)
+    return out
+
+
+def lead_in(build):
+    """An empty first sweep, so that the scene's plots are not INCOMPLETE."""
+    return build.sweep([]).advance(64)
 
 
 def sticky_cut(seed=SEEDS["sticky_cut"]):
     build = StreamBuilder(seq=40, azimuth=0x1000, cells=256)
-    build.sweep(boats(DEEP)).advance(64)
+    lead_in(build)
+    build.sweep(boats(True)).advance(64)
     for _ in range(6):
-        build.sweep(boats(SHALLOW)).advance(64)
+        build.sweep(boats(False)).advance(64)
     for _ in range(4):
         build.sweep([]).advance(64)
     return PlxScene("sticky_cut", seed, build.records,
@@ -175,9 +184,10 @@ def sticky_cut(seed=SEEDS["sticky_cut"]):
 def cut_split(seed=SEEDS["cut_split"]):
     """Boat A fades for one sweep and recovers, which splits it in azimuth."""
     build = StreamBuilder(seq=300, azimuth=0x5000, cells=256)
-    build.sweep(boats(DEEP)).advance(64)
+    lead_in(build)
+    build.sweep(boats(True)).advance(64)
     for drop in (0.0, 0.0, 1.5, 1.5, 0.0, 0.0, 0.0):
-        build.sweep(boats(SHALLOW, a_drop=drop)).advance(64)
+        build.sweep(boats(False, a_drop=drop)).advance(64)
     for _ in range(4):
         build.sweep([]).advance(64)
     return PlxScene("cut_split", seed, build.records,
@@ -187,11 +197,12 @@ def cut_split(seed=SEEDS["cut_split"]):
 def cut_extent(seed=SEEDS["cut_extent"]):
     """Boat A is seen two sweeps before B, so it reaches EXT_AZ first."""
     build = StreamBuilder(seq=1000, azimuth=0x7000, cells=256)
+    lead_in(build)
     for _ in range(2):
-        build.sweep(boats(DEEP, b=False)).advance(64)
-    build.sweep(boats(DEEP)).advance(64)
+        build.sweep(boats(True, b=False)).advance(64)
+    build.sweep(boats(True)).advance(64)
     for _ in range(7):
-        build.sweep(boats(SHALLOW)).advance(64)
+        build.sweep(boats(False)).advance(64)
     for _ in range(6):
         build.sweep([]).advance(64)
     return PlxScene("cut_extent", seed, build.records,
@@ -201,6 +212,7 @@ def cut_extent(seed=SEEDS["cut_extent"]):
 def merge_late(seed=SEEDS["merge_late"]):
     """Two runs of one target for three sweeps, joined by the fourth."""
     build = StreamBuilder(seq=7, azimuth=0x0800, cells=512)
+    lead_in(build)
     halves = cells(200, (3.0, 4.0, 4.5, 4.0)) + cells(207, (4.0, 5.0, 4.0, 3.0))
     whole = cells(200, (3.0, 4.0, 4.5, 4.0, 2.0, 1.5, 2.0, 4.0, 5.0, 4.0, 3.0))
     for sweep in range(6):
@@ -211,16 +223,20 @@ def merge_late(seed=SEEDS["merge_late"]):
 
 
 def band_widths(seed=SEEDS["band_widths"], length=4096, sweeps=255):
-    """A band detected in every cell but one per sweep, for EXT_AZ sweeps.
+    """A band detected in nearly every cell, for EXT_AZ sweeps.
 
+    One cell in every 200 is missed, at an offset that moves each sweep, so
+    the runs stay below EXT_R and chain through the open plot into one.
     Every weight is 65,535, the largest a detection can have, so the count
-    and the sums reach their sized bounds. One sweep more closes the plot
-    with TRUNCATED.
+    and the sums approach their sized bounds. One sweep more closes the
+    plot with TRUNCATED.
     """
     build = StreamBuilder(seq=0xFF00, azimuth=0x6000, cells=length)
+    lead_in(build)
     for sweep in range(sweeps + 1):
-        miss = (37 * sweep + 11) % length
-        build.sweep([(r, 0xFFFF, 0) for r in range(length) if r != miss]).advance(16)
+        offset = (37 * sweep + 11) % 200
+        build.sweep([(r, 0xFFFF, 0) for r in range(length)
+                     if r % 200 != offset]).advance(16)
     for _ in range(4):
         build.sweep([]).advance(16)
     return PlxScene("band_widths", seed, build.records,
@@ -236,6 +252,7 @@ def flush_full(seed=SEEDS["flush_full"], plot_max=PLOT_MAX, length=4096):
     """
     spacing = length // plot_max
     build = StreamBuilder(seq=200, azimuth=0x2000, cells=length)
+    lead_in(build)
     targets = [(spacing * k + 2, level(4.0), BASE) for k in range(plot_max)]
     build.sweep(targets).advance(32)
     build.sweep(targets).advance(32)
@@ -253,13 +270,15 @@ def flush_full(seed=SEEDS["flush_full"], plot_max=PLOT_MAX, length=4096):
     build.advance(32).sweep([])
     return PlxScene("flush_full", seed, build.records,
                     settings(GAP_R=1, EXT_R=255),
-                    writes=[("c%d" % (summary.cycle + 20), "FLUSH", 1)],
+                    writes=[(start, "c%d" % (summary.cycle + 20), "CTRL",
+                             regs.CTRL_ENABLE | regs.CTRL_FLUSH)],
                     plot_max=plot_max, sink_stall=(summary.cycle, end + 1000))
 
 
 def capacity(seed=SEEDS["capacity"], plot_max=8, targets=12):
     """More separate targets than PLOT_MAX at a reduced PLOT_MAX."""
     build = StreamBuilder(seq=5, azimuth=0x0100, cells=256)
+    lead_in(build)
     row = [(10 + 16 * k, level(3.0 + 0.25 * k), BASE) for k in range(targets)]
     for _ in range(4):
         build.sweep(row).advance(64)
@@ -272,6 +291,7 @@ def capacity(seed=SEEDS["capacity"], plot_max=8, targets=12):
 def malformed(seed=SEEDS["malformed"]):
     """Records that break the format, between good sweeps of one target."""
     build = StreamBuilder(seq=90, azimuth=0x0400, cells=256)
+    lead_in(build)
     target = cells(50, (3.0, 4.0, 3.0))
     build.sweep(target).advance(64)
     build.unknown_type()

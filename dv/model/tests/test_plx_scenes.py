@@ -160,8 +160,9 @@ def test_scene_features():
 
 def test_band_is_full_size():
     scene = scenes.band_widths(length=4096, sweeps=3)
-    first = sweeps_of(scene.records)[0]
-    assert len(first[1]) == 4095 and all(d.weight == 0xFFFF for d in first[1])
+    lead, first = sweeps_of(scene.records)[:2]
+    assert not lead[1]
+    assert len(first[1]) == 4096 - 21 and all(d.weight == 0xFFFF for d in first[1])
 
 
 # -----------------------------------------------------------------------------
