@@ -90,6 +90,7 @@ class Plot:
     age: int = 0
     valley: bool = False
     valley_level: int = 0
+    closed: bool = False
 
     def add_runs(self, runs, azimuth):
         for run in runs:
@@ -111,6 +112,9 @@ class Sweep:
     detections: List[Detection] = field(default_factory=list)
     azimuth: int = 0
     time: int = 0
+    incomplete: bool = False
+    elapsed: int = 1
+    summary_before: int = 0
 
 
 # -----------------------------------------------------------------------------
@@ -136,6 +140,8 @@ class Extractor:
         self.previous_incomplete = False
         self.first_sweep = True
         self.open = []
+        self.open_count = 0
+        self.new_list = []
         self.boundaries = {}
         self.sweep_settings = dict(self.settings)
         self.pending_beats = []
@@ -151,7 +157,7 @@ class Extractor:
                 self.flush_pending = True
             self._idle_actions()
             return 0
-        address, data, err = regs.field_write(name, value)
+        _, data, err = regs.field_write(name, value)
         if not err:
             self.settings[name] = data
         return err
@@ -509,7 +515,7 @@ class Extractor:
 
     def _close(self, plot, flags, sweep):
         plot.flags |= flags
-        self.open_count = getattr(self, "open_count", 0) - 1
+        self.open_count -= 1
         settings = self.sweep_settings
         spanned = (plot.last - plot.first) % SEQ_MOD + 1
         self.closes.append(plot)
