@@ -5,9 +5,14 @@
 
 The model takes input records in the order the block accepts them and
 register writes at the points in that order where they take effect. It
-keeps every plot record the block sends and the counters. The close queue
-is taken never to fill, so a case that stalls the sink must keep the
-number of waiting plots below PLOT_MAX.
+keeps every plot record the block sends and the counters.
+
+The plot sink is either open, when the report path is taken to empty the
+close queue before the next close, or stalled. While it is stalled the
+report path holds REPORT_HELD qualified plots and still discards rejected
+ones, so the close queue fills and later closes are dropped. This is exact
+only when the closes are far enough apart for the report path to have
+taken every plot it can, which the scenes that stall the sink arrange.
 """
 from copy import copy
 from dataclasses import dataclass, field
@@ -23,6 +28,8 @@ EXTENT = 1
 CUT_FLAG = {VALLEY: pf.SPLIT, EXTENT: pf.TRUNCATED}
 AGE_MAX = 31
 SEQ_MOD = 1 << 16
+REPORT_HELD = 2
+LOST_MAX = 0xFFFF
 
 
 def signed16(value):
@@ -131,6 +138,11 @@ class Extractor:
         self.counters = {name: 0 for name in regs.COUNTERS}
         self.plots = []
         self.closes = []
+        self.queue = []
+        self.held = 0
+        self.sink_stalled = False
+        self.lost_queued = 0
+        self.lost_carried = 0
 
         self.sweep = None
         self.last_ended = None
@@ -161,6 +173,13 @@ class Extractor:
         if not err:
             self.settings[name] = data
         return err
+
+    def stall_sink(self, stalled):
+        """Hold or release the plot sink; a release lets every plot out."""
+        self.sink_stalled = stalled
+        if not stalled:
+            self.held = 0
+        self._report()
 
     def _count(self, name, irq=0):
         self.counters[name] = (self.counters[name] + 1) & 0xFFFFFFFF
@@ -516,20 +535,43 @@ class Extractor:
     def _close(self, plot, flags, sweep):
         plot.flags |= flags
         self.open_count -= 1
-        settings = self.sweep_settings
-        spanned = (plot.last - plot.first) % SEQ_MOD + 1
         self.closes.append(plot)
-        if plot.count < settings["MIN_CELLS"] or spanned < settings["MIN_SWEEPS"]:
-            self._count("CNT_REJECTED")
+        self._report()
+        if len(self.queue) >= self.plot_max:
+            self.lost_queued += 1
+            self._count("CNT_DROPPED", regs.IRQ_DROPPED)
             return
-        self.plots.append(self._record(plot, spanned))
-        self._count("CNT_REPORTED", regs.IRQ_PLOT)
+        settings = self.sweep_settings
+        self.queue.append((plot, self.lost_queued, settings["MIN_CELLS"],
+                           settings["MIN_SWEEPS"]))
+        self.lost_queued = 0
+        self._report()
 
-    def _record(self, plot, spanned):
+    def _report(self):
+        """Take plots from the close queue as far as the sink allows."""
+        while self.queue:
+            plot, lost, min_cells, min_sweeps = self.queue[0]
+            spanned = (plot.last - plot.first) % SEQ_MOD + 1
+            qualified = plot.count >= min_cells and spanned >= min_sweeps
+            if qualified and self.sink_stalled and self.held >= REPORT_HELD:
+                return
+            self.queue.pop(0)
+            lost += self.lost_carried
+            if not qualified:
+                self.lost_carried = min(lost, LOST_MAX)
+                self._count("CNT_REJECTED")
+                continue
+            self.lost_carried = 0
+            if self.sink_stalled:
+                self.held += 1
+            self.plots.append(self._record(plot, spanned, min(lost, LOST_MAX)))
+            self._count("CNT_REPORTED", regs.IRQ_PLOT)
+
+    def _record(self, plot, spanned, lost):
         range_centroid = (32 * plot.sum_wr + plot.sum_w) // (2 * plot.sum_w)
         offset = rounded_ratio(plot.sum_wa, plot.sum_w)
         return pf.PlotRecord(
-            flags=plot.flags, pseq=len(self.plots) & 0xFFFF, lost=0,
+            flags=plot.flags, pseq=len(self.plots) & 0xFFFF, lost=lost,
             cells=plot.count, range_centroid=range_centroid,
             azimuth_centroid=(16 * plot.azimuth_first + offset) % (1 << 20),
             range_min=plot.range_min, range_max=plot.range_max,
