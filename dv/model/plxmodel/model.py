@@ -121,7 +121,7 @@ class Sweep:
     time: int = 0
     incomplete: bool = False
     elapsed: int = 1
-    summary_before: int = 0
+    stalled: bool = False
 
 
 # -----------------------------------------------------------------------------
@@ -147,8 +147,6 @@ class Extractor:
         self.sweep = None
         self.last_ended = None
         self.previous_seq = None
-        self.fresh = True
-        self.last_summary_flags = 0
         self.previous_incomplete = False
         self.first_sweep = True
         self.open = []
@@ -218,6 +216,8 @@ class Extractor:
             return
         self._count("CNT_RECORDS")
 
+        if sweep is not None:
+            sweep.stalled = False
         if sweep is not None and record.seq != sweep.seq:
             self._end_sweep(summary=None)
         if self.sweep is None:
@@ -237,37 +237,41 @@ class Extractor:
         sweep = Sweep(seq=seq, settings=dict(self.settings), enabled=enabled)
         sweep.incomplete = self.first_sweep or (enabled and not self.enabled)
         self.first_sweep = False
-        if enabled and not self.enabled:
-            self.fresh = True
         if enabled:
             self.enabled = True
-        sweep.elapsed = 1 if self.fresh else (seq - self.previous_seq) % SEQ_MOD
-        sweep.summary_before = self.last_summary_flags
+        if self.previous_seq is not None:
+            sweep.elapsed = (seq - self.previous_seq) % SEQ_MOD
         self.sweep = sweep
         self.sweep_settings = sweep.settings
 
     def _end_sweep(self, summary):
         sweep = self.sweep
-        if summary is not None:
-            self.last_summary_flags = summary.flags
-            if summary.flags & (FLAG_OVERFLOW | FLAG_MERGED):
-                sweep.incomplete = True
-        elif sweep.summary_before & (FLAG_OVERFLOW | FLAG_MERGED):
+        if summary is None or summary.flags & (FLAG_OVERFLOW | FLAG_MERGED):
             sweep.incomplete = True
         self._count("CNT_SWEEPS")
         if sweep.enabled:
             self._pass(sweep)
             self.previous_incomplete = sweep.incomplete
-            self.fresh = False
         self.previous_seq = sweep.seq
         self.last_ended = sweep.seq
         self.sweep = None
         self._idle_actions()
 
+    def stall_input(self):
+        """The input has been idle long enough for the open sweep to stall."""
+        if self.sweep is not None:
+            self.sweep.stalled = True
+        self._idle_actions()
+
+    def _flush_due(self):
+        return self.flush_pending or (not self.enable and self.enabled)
+
     def _idle_actions(self):
         if self.sweep is not None:
+            if self.sweep.stalled and self._flush_due():
+                self._end_sweep(summary=None)
             return
-        if self.flush_pending or (not self.enable and self.enabled):
+        if self._flush_due():
             self._flush()
 
     # -------------------------------------------------------------------------
@@ -436,7 +440,7 @@ class Extractor:
         drop = settings["SPLIT_DROP"]
         if drop:
             if merged.valley and q - merged.valley_level >= drop:
-                self._close(merged, pf.SPLIT, sweep)
+                self._close(merged, pf.SPLIT | extra, sweep)
                 self.open_count += 1
                 self.new_list.append(self._new_plot(runs, sweep, pf.SPLIT | extra))
                 return
@@ -447,6 +451,7 @@ class Extractor:
             elif merged.peak - q >= drop:
                 merged.valley = True
                 merged.valley_level = q
+        merged.flags |= extra
         self._extend(merged, runs, sweep)
         self.new_list.append(merged)
 
@@ -505,16 +510,27 @@ class Extractor:
         return plot
 
     def _live(self, cuts, plots):
-        """Boundaries with an open plot on each side before the next boundary."""
-        ordered = sorted(cuts)
+        """Lowest boundary of every group with open plots below and above.
+
+        A group is a run of boundaries with no plot of the new list between
+        them, so a plot that closed between two cuts leaves one cut.
+        """
+        lows = sorted(p.low for p in plots)
         kept = {}
-        lows = [p.low for p in plots]
-        for index, b in enumerate(ordered):
-            below = ordered[index - 1] if index else -1
-            above = ordered[index + 1] if index + 1 < len(ordered) else 1 << 20
-            if any(below < low <= b for low in lows) and any(b < low <= above for low in lows):
-                kept[b] = cuts[b]
+        group = []
+        for b in sorted(cuts):
+            if group and any(group[-1] < low <= b for low in lows):
+                self._keep(group, cuts, lows, kept)
+                group = []
+            group.append(b)
+        if group:
+            self._keep(group, cuts, lows, kept)
         return kept
+
+    @staticmethod
+    def _keep(group, cuts, lows, kept):
+        if any(low <= group[0] for low in lows) and any(low > group[-1] for low in lows):
+            kept[group[0]] = cuts[group[0]]
 
     # -------------------------------------------------------------------------
     # Close, flush and report
@@ -526,7 +542,6 @@ class Extractor:
             self._close(plot, pf.FLUSHED, None)
         self.open = []
         self.boundaries = {}
-        self.fresh = True
         self.flush_pending = False
         self.irq_status |= regs.IRQ_FLUSH_DONE
         if not self.enable:
