@@ -5,7 +5,10 @@
 line, with '#' starting a comment line.
 
 params.txt     ``<key> <decimal value>`` (seed, plot_max, records, beats,
-               plots, sink_ready_pct, sink_stall_from, sink_stall_until).
+               plots, sink_ready_pct, sink_stall_from, sink_stall_until,
+               and where a case needs them reset_at, watchdog and
+               report_held). Comment lines say what a case leaves
+               unchecked.
 rec_in.txt     The input record beats in order, ``<16 hex digits> <tlast>``.
                A line ``@ <cycle>`` before a beat holds s_axis_tvalid low
                until that cycle, counted from the first cycle after reset
@@ -32,12 +35,17 @@ from .model import Extractor
 from .records import stream_beats
 
 
+STALL_IDLE = 65536
+EDGE_MARGIN = 16
+
+
 class CaseFolder:
-    def __init__(self, name, seed, records, params=None):
+    def __init__(self, name, seed, records, params=None, notes=()):
         self.name = name
         self.seed = seed
         self.records = list(records)
         self.params = dict(params or {})
+        self.notes = list(notes)
         self.accesses = []
         self.plots = []
 
@@ -71,7 +79,8 @@ class CaseFolder:
                 for line in lines:
                     f.write(line + "\n")
 
-        dump("params.txt", ["%s %d" % item for item in params.items()])
+        dump("params.txt", ["# " + note for note in self.notes]
+             + ["%s %d" % item for item in params.items()])
         dump("rec_in.txt", self.input_lines())
         dump("apb.txt", self.accesses)
         dump("plot_exp.txt", ["%016x %d" % beat
@@ -79,40 +88,74 @@ class CaseFolder:
         dump("plots.txt", [plot.describe() for plot in self.plots])
 
 
+def offer_cycles(records):
+    """Earliest cycle at which each record is offered, for timing checks."""
+    out = []
+    cycle = 0
+    for record in records:
+        cycle = max(cycle, record.cycle or 0)
+        out.append(cycle)
+        cycle += len(record.beats())
+    return out
+
+
+def edge_cycle(records, offered, position):
+    """The cycle between records position - 1 and position, which must be stamped."""
+    assert 0 < position < len(records) and records[position].cycle is not None, \
+        "sink or idle event needs a stamped record after it"
+    return (offered[position - 1] + offered[position]) // 2
+
+
 def scene_folder(scene):
     """Case folder of a scene, with the plots and counters the model expects.
 
     The settings are written and ENABLE set before the first record. After
-    the last record a FLUSH closes the plots still open, and every counter
-    is read at the end.
+    the last record a FLUSH closes the plots still open, and every counter,
+    CTRL and IRQ_STATUS are read at the end.
     """
     model = Extractor(scene.plot_max)
-    params = {"plot_max": scene.plot_max, "sink_ready_pct": 100}
-    if scene.sink_stall is not None:
-        params["sink_stall_from"], params["sink_stall_until"] = scene.sink_stall
-    folder = CaseFolder(scene.name, scene.seed, scene.records, params)
+    offered = offer_cycles(scene.records)
+    params = {"plot_max": scene.plot_max, "sink_ready_pct": scene.ready_pct}
+    params.update(scene.params)
+    folder = CaseFolder(scene.name, scene.seed, scene.records, params, scene.notes)
 
     for name, value in scene.settings.items():
         address, data, err = regs.field_write(name, value)
         assert model.write(name, value) == err
         folder.write_register("r0", address, data, err)
-    model.write("CTRL", regs.CTRL_ENABLE)
-    folder.write_register("r0", regs.CTRL, regs.CTRL_ENABLE)
-
-    writes = sorted(scene.writes, key=lambda w: w[0])
-    for index, record in enumerate(scene.records):
-        while writes and writes[0][0] == index:
-            _, anchor, name, value = writes.pop(0)
-            err = model.write(name, value)
-            address = regs.CTRL if name == "CTRL" else regs.FIELDS[name][0]
-            folder.write_register(anchor, address, value, err)
-        model.beats(record.beats())
-    assert not writes, "write placed after the last record"
+    if scene.enable:
+        model.write("CTRL", regs.CTRL_ENABLE)
+        folder.write_register("r0", regs.CTRL, regs.CTRL_ENABLE)
 
     total = len(scene.records)
+    events = sorted(scene.events, key=lambda event: event[0])
+    for index in range(total + 1):
+        while events and events[0][0] == index:
+            _, anchor, name, value = events.pop(0)
+            if name == "SINK":
+                key = "sink_stall_from" if value else "sink_stall_until"
+                assert key not in folder.params, "one sink stall per case"
+                folder.params[key] = edge_cycle(scene.records, offered, index)
+                model.stall_sink(bool(value))
+            elif name == "IDLE":
+                assert offered[index] - offered[index - 1] > STALL_IDLE + 1000
+                model.stall_input()
+            else:
+                if anchor.startswith("c") and index < total:
+                    assert offered[index - 1] + EDGE_MARGIN <= int(anchor[1:]) \
+                        <= offered[index] - EDGE_MARGIN, "write %s not between records" % anchor
+                err = model.write(name, value)
+                address = regs.CTRL if name == "CTRL" else regs.FIELDS[name][0]
+                folder.write_register(anchor, address, value, err)
+        if index < total:
+            model.beats(scene.records[index].beats())
+    assert not model.sink_stalled, "sink still stalled after the last record"
+
     model.write("CTRL", regs.CTRL_ENABLE | regs.CTRL_FLUSH)
     folder.write_register("r%d" % total, regs.CTRL, regs.CTRL_ENABLE | regs.CTRL_FLUSH)
     for name, address in regs.COUNTERS.items():
         folder.read_register("end", address, model.counters[name])
+    folder.read_register("end", regs.CTRL, regs.CTRL_ENABLE)
+    folder.read_register("end", regs.IRQ_STATUS, model.irq_status)
     folder.expect_plots(model.plots)
     return folder, model

@@ -12,7 +12,7 @@ threshold BASE.
 from dataclasses import dataclass, field
 
 from . import regs
-from .records import FLAG_MERGED, FLAG_OVERFLOW, StreamBuilder
+from .records import FLAG_MERGED, FLAG_OVERFLOW, StreamBuilder, Summary
 from .scene import (CircularScan, Scene, SectorScan, Target, TimeBase,
                     cfar_set, q610)
 
@@ -20,20 +20,62 @@ from .scene import (CircularScan, Scene, SectorScan, Target, TimeBase,
 # Seeds
 # -----------------------------------------------------------------------------
 SEEDS = {
-    "extended_targets": 7101,
-    "split_pair": 7102,
-    "sticky_cut": 7103,
-    "cut_split": 7104,
-    "cut_extent": 7105,
-    "merge_late": 7106,
-    "band_widths": 7107,
-    "flush_full": 7108,
-    "azimuth_zero": 7109,
-    "sector_reverse": 7110,
-    "overflow_merged": 7111,
-    "capacity": 7112,
-    "seq_wrap": 7113,
-    "malformed": 7114,
+    "plx_extended_targets": 7101,
+    "plx_split_pair":       7102,
+    "plx_sticky_cut":       7103,
+    "plx_cut_split":        7104,
+    "plx_cut_extent":       7105,
+    "plx_merge_late":       7106,
+    "plx_band":             7107,
+    "plx_flush_full":       7108,
+    "plx_azimuth_wrap":     7109,
+    "plx_sector_reverse":   7110,
+    "plx_overflow_merged":  7111,
+    "plx_capacity":         7112,
+    "plx_seq_wrap":         7113,
+    "plx_malformed":        7114,
+    "plx_record":           7115,
+    "plx_record_stall":     7116,
+    "plx_reset_midsweep":   7117,
+    "plx_enable_midsweep":  7118,
+    "plx_flush_midsweep":   7119,
+    "plx_config_midsweep":  7120,
+    "plx_gap_r_raise":      7121,
+    "plx_extent_merge":     7122,
+    "plx_cut_middle_close": 7123,
+    "plx_lost_rejected":    7124,
+    "plx_id_churn":         7125,
+    "plx_cut_first_cell":   7126,
+    "plx_cfar_reset":       7127,
+    "plx_back_to_back":     7128,
+    "plx_same_cycle":       7129,
+    "plx_gap_r_limits":     7130,
+    "plx_gap_az_limits":    7131,
+    "plx_split_drop":       7132,
+    "plx_close_queue_full": 7133,
+}
+
+# Review rows that each scene covers
+REVIEW = {
+    "plx_sticky_cut":       ("X1",),
+    "plx_band":             ("X2",),
+    "plx_flush_full":       ("X3", "X17"),
+    "plx_cut_split":        ("X4",),
+    "plx_cut_extent":       ("X4",),
+    "plx_record":           ("X5", "X17"),
+    "plx_record_stall":     ("X5",),
+    "plx_reset_midsweep":   ("X6", "X18"),
+    "plx_enable_midsweep":  ("X6",),
+    "plx_gap_r_raise":      ("X7",),
+    "plx_extent_merge":     ("X8",),
+    "plx_cut_middle_close": ("X9",),
+    "plx_lost_rejected":    ("X10",),
+    "plx_id_churn":         ("X11",),
+    "plx_cut_first_cell":   ("X12",),
+    "plx_cfar_reset":       ("X13",),
+    "plx_back_to_back":     ("X14",),
+    "plx_config_midsweep":  ("X15",),
+    "plx_same_cycle":       ("X16",),
 }
 
 DEFAULTS = {
@@ -49,24 +91,36 @@ DEFAULTS = {
 PLOT_MAX = 256
 BASE = q610(20.0)
 
+# Stamped streams
+SLOT = 24
+SWEEP_GAP = 400
+DRAIN_GAP = 1500
+STALL_IDLE = 70000
+REPORT_HELD = 2
+
 
 @dataclass
 class PlxScene:
     """Input records and the extractor settings of one scene.
 
-    settings are written before the first record, then ENABLE is set.
-    writes are (position, anchor, field, value): the model applies the write
-    before record `position`, and the testbench issues it at the anchor of
-    the case folder's apb.txt. sink_stall
-    holds the plot sink's tready low over a (first, last) cycle range.
+    settings are written before the first record, and ENABLE is set with
+    them unless enable is false. events are (position, anchor, name, value)
+    and take effect before record `position`. A register name is an APB
+    write, issued at the anchor of the case folder's apb.txt. SINK stalls
+    (1) or releases (0) the plot sink, and IDLE marks an input pause long
+    enough for the open sweep to stall. Both need stamped records around
+    them. notes go into params.txt as comments.
     """
     name: str
     seed: int
     records: list
     settings: dict
-    writes: list = field(default_factory=list)
+    events: list = field(default_factory=list)
     plot_max: int = PLOT_MAX
-    sink_stall: tuple = None
+    enable: bool = True
+    ready_pct: int = 100
+    params: dict = field(default_factory=dict)
+    notes: tuple = ()
 
 
 def settings(**fields):
@@ -85,53 +139,113 @@ def cells(first, offsets):
     return [(first + k, level(v), BASE) for k, v in enumerate(offsets)]
 
 
+def spots(ranges, offset=3.0):
+    return [(r, level(offset), BASE) for r in ranges]
+
+
+def lead_in(build):
+    """An empty first sweep, so that the scene's plots are not INCOMPLETE."""
+    return build.sweep([]).advance(64)
+
+
+def empties(build, count, step=64):
+    for _ in range(count):
+        build.sweep([]).advance(step)
+    return build
+
+
+# -----------------------------------------------------------------------------
+# Timing of stamped streams
+# -----------------------------------------------------------------------------
+def pace(records, start=400, slot=SLOT, gap=SWEEP_GAP):
+    """Stamp every record, `slot` cycles apart and `gap` more after a summary."""
+    cycle = start
+    for record in records:
+        record.cycle = cycle
+        cycle += slot + (gap if isinstance(record, Summary) else 0)
+    return records
+
+
+def delay(records, position, cycles):
+    """Move record `position` and every later stamp by `cycles`."""
+    for record in records[position:]:
+        if record.cycle is not None:
+            record.cycle += cycles
+
+
+def between(records, position):
+    """A cycle halfway between records position - 1 and position."""
+    return (records[position - 1].cycle + records[position].cycle) // 2
+
+
+def write_between(records, position, name, value, room=200):
+    """A write inside the gap that it opens before record `position`.
+
+    Events must be made in order of position, because the gap moves every
+    later record.
+    """
+    delay(records, position, room)
+    return (position, "c%d" % between(records, position), name, value)
+
+
+def sweep_starts(records):
+    """Positions of the first record of every sweep."""
+    out = []
+    previous = None
+    for index, record in enumerate(records):
+        if previous is None or isinstance(previous, Summary) or previous.seq != record.seq:
+            out.append(index)
+        previous = record
+    return out
+
+
 # -----------------------------------------------------------------------------
 # Scenes through the detector model
 # -----------------------------------------------------------------------------
-def extended_targets(seed=SEEDS["extended_targets"]):
-    scene = Scene("extended_targets", seed, cells=256,
+def plx_extended_targets(seed=SEEDS["plx_extended_targets"]):
+    scene = Scene("plx_extended_targets", seed, cells=256,
                   scan=CircularScan(0x2000, 64))
     scene.add(Target(40, 0x2300, 24.0, extent=1),
               Target(90, 0x2400, 22.0, extent=4),
               Target(150, 0x2380, 26.0, extent=8, beamwidth=900),
               Target(210, 0x2600, 20.0, extent=2, swerling=1))
-    return PlxScene("extended_targets", seed, scene.run(40), settings())
+    return PlxScene("plx_extended_targets", seed, scene.run(40), settings())
 
 
-def split_pair(seed=SEEDS["split_pair"]):
-    scene = Scene("split_pair", seed, cells=256, scan=CircularScan(0x4000, 48))
+def plx_split_pair(seed=SEEDS["plx_split_pair"]):
+    scene = Scene("plx_split_pair", seed, cells=256, scan=CircularScan(0x4000, 48))
     scene.add(Target(120, 0x4200, 26.0, extent=3),
               Target(125, 0x4380, 26.0, extent=3))
-    return PlxScene("split_pair", seed, scene.run(32),
+    return PlxScene("plx_split_pair", seed, scene.run(32),
                     settings(GAP_R=0, SPLIT_DROP=q610(1.0)))
 
 
-def azimuth_zero(seed=SEEDS["azimuth_zero"]):
-    scene = Scene("azimuth_zero", seed, cells=256, scan=CircularScan(0xFC00, 64))
+def plx_azimuth_wrap(seed=SEEDS["plx_azimuth_wrap"]):
+    scene = Scene("plx_azimuth_wrap", seed, cells=256, scan=CircularScan(0xFC00, 64))
     scene.add(Target(70, 0x0000, 24.0, extent=3),
               Target(180, 0xFF40, 22.0, extent=2))
-    return PlxScene("azimuth_zero", seed, scene.run(32), settings())
+    return PlxScene("plx_azimuth_wrap", seed, scene.run(32), settings())
 
 
-def sector_reverse(seed=SEEDS["sector_reverse"]):
+def plx_sector_reverse(seed=SEEDS["plx_sector_reverse"]):
     scan = SectorScan(0xF000, 0x0200, 64, start=0xFD00)
-    scene = Scene("sector_reverse", seed, cells=256, scan=scan)
+    scene = Scene("plx_sector_reverse", seed, cells=256, scan=scan)
     scene.add(Target(60, 0x0180, 24.0, extent=2),
               Target(160, 0xF100, 24.0, extent=3))
-    return PlxScene("sector_reverse", seed, scene.run(48), settings(GAP_AZ=3))
+    return PlxScene("plx_sector_reverse", seed, scene.run(48), settings(GAP_AZ=3))
 
 
-def seq_wrap(seed=SEEDS["seq_wrap"]):
-    scene = Scene("seq_wrap", seed, cells=128, seq=0xFFFA,
+def plx_seq_wrap(seed=SEEDS["plx_seq_wrap"]):
+    scene = Scene("plx_seq_wrap", seed, cells=128, seq=0xFFFA,
                   scan=CircularScan(0x1000, 64),
                   timebase=TimeBase(start=0xFFFF_FFFF_FFFE_0000))
     scene.add(Target(64, 0x1180, 24.0, extent=2))
-    return PlxScene("seq_wrap", seed, scene.run(16), settings())
+    return PlxScene("plx_seq_wrap", seed, scene.run(16), settings())
 
 
-def overflow_merged(seed=SEEDS["overflow_merged"]):
+def plx_overflow_merged(seed=SEEDS["plx_overflow_merged"]):
     """A sink stalled over six groups: detections dropped, summaries merged."""
-    scene = Scene("overflow_merged", seed, cells=128,
+    scene = Scene("plx_overflow_merged", seed, cells=128,
                   scan=CircularScan(0x3000, 64),
                   cfar=cfar_set(offset=2.0))
     scene.add(*[Target(10 + 12 * k, 0x3180, 24.0, extent=2) for k in range(9)])
@@ -139,7 +253,7 @@ def overflow_merged(seed=SEEDS["overflow_merged"]):
     records = scene.run(14)
     flags = [r.flags for r in records if hasattr(r, "flags")]
     assert any(f & FLAG_MERGED for f in flags) and any(f & FLAG_OVERFLOW for f in flags)
-    return PlxScene("overflow_merged", seed, records, settings())
+    return PlxScene("plx_overflow_merged", seed, records, settings())
 
 
 # -----------------------------------------------------------------------------
@@ -164,12 +278,7 @@ def boats(deep, a_drop=0.0, a=True, b=True):
     return out
 
 
-def lead_in(build):
-    """An empty first sweep, so that the scene's plots are not INCOMPLETE."""
-    return build.sweep([]).advance(64)
-
-
-def sticky_cut(seed=SEEDS["sticky_cut"]):
+def plx_sticky_cut(seed=SEEDS["plx_sticky_cut"]):
     build = StreamBuilder(seq=40, azimuth=0x1000, cells=256)
     lead_in(build)
     build.sweep(boats(True)).advance(64)
@@ -177,11 +286,11 @@ def sticky_cut(seed=SEEDS["sticky_cut"]):
         build.sweep(boats(False)).advance(64)
     for _ in range(4):
         build.sweep([]).advance(64)
-    return PlxScene("sticky_cut", seed, build.records,
+    return PlxScene("plx_sticky_cut", seed, build.records,
                     settings(GAP_R=0, SPLIT_DROP=q610(1.0)))
 
 
-def cut_split(seed=SEEDS["cut_split"]):
+def plx_cut_split(seed=SEEDS["plx_cut_split"]):
     """Boat A fades for one sweep and recovers, which splits it in azimuth."""
     build = StreamBuilder(seq=300, azimuth=0x5000, cells=256)
     lead_in(build)
@@ -190,11 +299,11 @@ def cut_split(seed=SEEDS["cut_split"]):
         build.sweep(boats(False, a_drop=drop)).advance(64)
     for _ in range(4):
         build.sweep([]).advance(64)
-    return PlxScene("cut_split", seed, build.records,
+    return PlxScene("plx_cut_split", seed, build.records,
                     settings(GAP_R=0, SPLIT_DROP=q610(1.0)))
 
 
-def cut_extent(seed=SEEDS["cut_extent"]):
+def plx_cut_extent(seed=SEEDS["plx_cut_extent"]):
     """Boat A is seen two sweeps before B, so it reaches EXT_AZ first."""
     build = StreamBuilder(seq=1000, azimuth=0x7000, cells=256)
     lead_in(build)
@@ -205,11 +314,11 @@ def cut_extent(seed=SEEDS["cut_extent"]):
         build.sweep(boats(False)).advance(64)
     for _ in range(6):
         build.sweep([]).advance(64)
-    return PlxScene("cut_extent", seed, build.records,
+    return PlxScene("plx_cut_extent", seed, build.records,
                     settings(GAP_R=0, SPLIT_DROP=q610(1.0), EXT_AZ=4))
 
 
-def merge_late(seed=SEEDS["merge_late"]):
+def plx_merge_late(seed=SEEDS["plx_merge_late"]):
     """Two runs of one target for three sweeps, joined by the fourth."""
     build = StreamBuilder(seq=7, azimuth=0x0800, cells=512)
     lead_in(build)
@@ -219,10 +328,10 @@ def merge_late(seed=SEEDS["merge_late"]):
         build.sweep(halves if sweep < 3 else whole).advance(48)
     for _ in range(4):
         build.sweep([]).advance(48)
-    return PlxScene("merge_late", seed, build.records, settings(GAP_R=1))
+    return PlxScene("plx_merge_late", seed, build.records, settings(GAP_R=1))
 
 
-def band_widths(seed=SEEDS["band_widths"], length=4096, sweeps=255):
+def plx_band(seed=SEEDS["plx_band"], length=4096, sweeps=255):
     """A band detected in nearly every cell, for EXT_AZ sweeps.
 
     One cell in every 200 is missed, at an offset that moves each sweep, so
@@ -239,16 +348,18 @@ def band_widths(seed=SEEDS["band_widths"], length=4096, sweeps=255):
                      if r % 200 != offset]).advance(16)
     for _ in range(4):
         build.sweep([]).advance(16)
-    return PlxScene("band_widths", seed, build.records,
+    return PlxScene("plx_band", seed, build.records,
                     settings(GAP_R=0, EXT_R=255, EXT_AZ=sweeps))
 
 
-def flush_full(seed=SEEDS["flush_full"], plot_max=PLOT_MAX, length=4096):
+def plx_flush_full(seed=SEEDS["plx_flush_full"], plot_max=PLOT_MAX, length=4096):
     """PLOT_MAX plots open, FLUSH, then a dense sweep at the detector's fastest.
 
     The dense sweep's first records follow the summary by 85 cycles, the
     first sixteen back to back as a full report FIFO empties, then one per
-    decision slot. The sink is stalled throughout.
+    decision slot. The sink is stalled from the summary before the flush
+    until well after the dense sweep, and the final summary waits for the
+    queue to drain.
     """
     spacing = length // plot_max
     build = StreamBuilder(seq=200, azimuth=0x2000, cells=length)
@@ -266,16 +377,20 @@ def flush_full(seed=SEEDS["flush_full"], plot_max=PLOT_MAX, length=4096):
             record.cycle = burst
         elif index >= 16:
             record.cycle = burst + 3 * 16 + 8 * (index - 16)
-    end = build.records[-1].cycle
+    release = build.records[-1].cycle + 1000
     build.advance(32).sweep([])
-    return PlxScene("flush_full", seed, build.records,
-                    settings(GAP_R=1, EXT_R=255),
-                    writes=[(start, "c%d" % (summary.cycle + 20), "CTRL",
-                             regs.CTRL_ENABLE | regs.CTRL_FLUSH)],
-                    plot_max=plot_max, sink_stall=(summary.cycle, end + 1000))
+    build.records[-1].cycle = release + 2 * DRAIN_GAP + 10 * plot_max
+    final = len(build.records) - 1
+    events = [(start - 1, None, "SINK", 1),
+              (start, "c%d" % (summary.cycle + 20), "CTRL",
+               regs.CTRL_ENABLE | regs.CTRL_FLUSH),
+              (final, None, "SINK", 0)]
+    return PlxScene("plx_flush_full", seed, build.records,
+                    settings(GAP_R=1, EXT_R=255), events=events,
+                    plot_max=plot_max)
 
 
-def capacity(seed=SEEDS["capacity"], plot_max=8, targets=12):
+def plx_capacity(seed=SEEDS["plx_capacity"], plot_max=8, targets=12):
     """More separate targets than PLOT_MAX at a reduced PLOT_MAX."""
     build = StreamBuilder(seq=5, azimuth=0x0100, cells=256)
     lead_in(build)
@@ -284,11 +399,11 @@ def capacity(seed=SEEDS["capacity"], plot_max=8, targets=12):
         build.sweep(row).advance(64)
     for _ in range(4):
         build.sweep([]).advance(64)
-    return PlxScene("capacity", seed, build.records, settings(GAP_R=1),
+    return PlxScene("plx_capacity", seed, build.records, settings(GAP_R=1),
                     plot_max=plot_max)
 
 
-def malformed(seed=SEEDS["malformed"]):
+def plx_malformed(seed=SEEDS["plx_malformed"]):
     """Records that break the format, between good sweeps of one target."""
     build = StreamBuilder(seq=90, azimuth=0x0400, cells=256)
     lead_in(build)
@@ -305,22 +420,460 @@ def malformed(seed=SEEDS["malformed"]):
     build.sweep(target).advance(64)
     for _ in range(4):
         build.sweep([]).advance(64)
-    return PlxScene("malformed", seed, build.records, settings())
+    return PlxScene("plx_malformed", seed, build.records, settings())
 
 
-SCENES = {
-    "extended_targets": extended_targets,
-    "split_pair": split_pair,
-    "sticky_cut": sticky_cut,
-    "cut_split": cut_split,
-    "cut_extent": cut_extent,
-    "merge_late": merge_late,
-    "band_widths": band_widths,
-    "flush_full": flush_full,
-    "azimuth_zero": azimuth_zero,
-    "sector_reverse": sector_reverse,
-    "overflow_merged": overflow_merged,
-    "capacity": capacity,
-    "seq_wrap": seq_wrap,
-    "malformed": malformed,
-}
+# -----------------------------------------------------------------------------
+# Record fields and the plot sink
+# -----------------------------------------------------------------------------
+def record_stream():
+    """Plots that set every flag and reach the far ends of the record fields.
+
+    The scan reverses after the first sweep and then crosses azimuth 0, the
+    sequence numbers wrap, the trigger times sit just below 2^64, and the
+    weights differ from cell to cell.
+    """
+    build = StreamBuilder(seq=0xFFFC, azimuth=0x0070, cells=4096,
+                          trigger_time=0xFFFF_FFFF_FFF0_0000)
+
+    def far(peak):
+        return [(4092 + k, level(v), BASE - 37 * k)
+                for k, v in enumerate((2.0, peak, 3.0, 2.5))]
+
+    def fade(peak):
+        return cells(10, (2.0, peak, 2.5))
+
+    lead_in(build)
+    tie = cells(900, (4.0, 3.5, 4.0))
+
+    def sweep(detections, **fields):
+        build.sweep(sorted(detections), **fields)
+        return build
+
+    sweep(far(5.0) + fade(6.0) + cells(500, (3.0,) * 20)
+                + cells(700, (3.0, 4.0)) + cells(704, (4.0, 3.0)) + tie,
+                flags=FLAG_OVERFLOW).advance(-0x30)
+    sweep(far(6.5) + fade(5.5) + cells(500, (3.0,) * 20)
+                + cells(700, (3.0, 4.0, 4.5, 3.5, 4.0, 3.0)) + tie).advance(-0x30)
+    sweep(fade(4.5) + tie).advance(-0x30)
+    sweep(fade(6.0) + cells(900, (3.5, 3.0, 4.0))).advance(-0x30)
+    sweep(fade(5.0) + tie)
+    return build, settings(GAP_R=1, GAP_AZ=1, SPLIT_DROP=q610(1.0), EXT_R=8)
+
+
+def plx_record(seed=SEEDS["plx_record"]):
+    build, fields = record_stream()
+    empties(build, 1)
+    return PlxScene("plx_record", seed, build.records, fields)
+
+
+def plx_record_stall(seed=SEEDS["plx_record_stall"]):
+    """The record scene with a sink stalled over four sweeps, then at 40 %."""
+    build, fields = record_stream()
+    empties(build, 4)
+    records = pace(build.records, gap=DRAIN_GAP)
+    starts = sweep_starts(records)
+    events = [(starts[2], None, "SINK", 1), (starts[6], None, "SINK", 0)]
+    return PlxScene("plx_record_stall", seed, records, fields, events=events,
+                    ready_pct=40)
+
+
+# -----------------------------------------------------------------------------
+# Control during a sweep
+# -----------------------------------------------------------------------------
+def reset_stream():
+    """Traffic that starts inside a sweep, with many closes before reset_at."""
+    build = StreamBuilder(seq=700, azimuth=0x3000, cells=1024)
+    build.sweep(cells(150, (4.0, 3.0, 2.0)) + spots([300])).advance(48)
+    rows = [cells(100 + 40 * k, (3.0, 4.0, 3.0)) for k in range(12)]
+    for _ in range(5):
+        build.sweep([c for row in rows for c in row]).advance(48)
+    build.sweep([]).advance(48)
+    age_out = len(build.records) - 1
+    for _ in range(3):
+        build.sweep([c for row in rows[:6] for c in row]).advance(48)
+    empties(build, 3, 48)
+    records = pace(build.records)
+    delay(records, age_out + 1, 30 - (records[age_out + 1].cycle - records[age_out].cycle))
+    return records, age_out
+
+
+def plx_reset_midsweep(seed=SEEDS["plx_reset_midsweep"]):
+    """The stream begins inside sweep 700, so its plots lack their first cells.
+
+    reset_at falls inside the sweep after a pass that closes twelve plots,
+    while their records leave through a slow sink.
+    """
+    records, age_out = reset_stream()
+    notes = ("reset test: the stream is replayed from its start after the reset,",
+             "so plot_exp.txt and the end reads hold, with CNT_INPUT_ERR one higher",
+             "reset_at lies inside a sweep while plot records are being sent")
+    return PlxScene("plx_reset_midsweep", seed, records, settings(GAP_AZ=0),
+                    ready_pct=30, params={"reset_at": age_out + 4}, notes=notes)
+
+
+def plx_enable_midsweep(seed=SEEDS["plx_enable_midsweep"]):
+    """ENABLE set, cleared, and cleared and set again inside sweeps."""
+    build = StreamBuilder(seq=40, azimuth=0x4000, cells=512)
+    for sweep in range(13):
+        build.sweep(cells(200, (3.0, 4.0, 4.5, 3.5)) + spots([400])).advance(32)
+    records = pace(build.records)
+    starts = sweep_starts(records)
+    enable = regs.CTRL_ENABLE
+    events = [write_between(records, starts[1] + 2, "CTRL", enable),
+              write_between(records, starts[5] + 2, "CTRL", 0),
+              write_between(records, starts[8] + 2, "CTRL", enable),
+              write_between(records, starts[10] + 1, "CTRL", 0),
+              write_between(records, starts[10] + 3, "CTRL", enable)]
+    return PlxScene("plx_enable_midsweep", seed, records, settings(),
+                    events=events, enable=False)
+
+
+def plx_flush_midsweep(seed=SEEDS["plx_flush_midsweep"]):
+    """FLUSH inside a sweep, then FLUSH while no sweep is in progress."""
+    build = StreamBuilder(seq=60, azimuth=0x5000, cells=512)
+    lead_in(build)
+    for _ in range(8):
+        build.sweep(cells(100, (3.0, 4.0, 3.0)) + cells(300, (4.0, 3.5))).advance(32)
+    records = pace(build.records)
+    starts = sweep_starts(records)
+    flush = regs.CTRL_ENABLE | regs.CTRL_FLUSH
+    events = [write_between(records, starts[3] + 2, "CTRL", flush),
+              (starts[6], "r%d" % starts[6], "CTRL", flush)]
+    return PlxScene("plx_flush_midsweep", seed, records, settings(), events=events)
+
+
+def plx_config_midsweep(seed=SEEDS["plx_config_midsweep"]):
+    """Configuration written between sweeps and inside them.
+
+    MIN_CELLS rises before the sweep in whose pass a five-cell plot ages
+    out, so the plot is rejected. GAP_R rises inside a sweep that holds two
+    runs three cells apart, which stay apart and merge one sweep later.
+    MIN_SWEEPS rises inside the sweep in whose pass a two-sweep plot closes,
+    which is still reported.
+    """
+    build = StreamBuilder(seq=80, azimuth=0x6000, cells=512)
+    lead_in(build)
+    build.sweep(cells(50, (3.0,) * 5)).advance(32)
+    build.sweep([]).advance(32)
+    build.sweep([]).advance(32)
+    pair = spots([300, 301, 304, 305])
+    build.sweep(pair).advance(32)
+    build.sweep(pair + spots([400])).advance(32)
+    build.sweep(spots([400])).advance(32)
+    build.sweep([]).advance(32)
+    build.sweep(spots([450])).advance(32)
+    empties(build, 3, 32)
+    records = pace(build.records)
+    starts = sweep_starts(records)
+    events = [(starts[3], "r%d" % starts[3], "MIN_CELLS", 10),
+              write_between(records, starts[4] + 2, "GAP_R", 3),
+              (starts[6], "r%d" % starts[6], "MIN_CELLS", 1),
+              write_between(records, starts[8] + 1, "MIN_SWEEPS", 3)]
+    return PlxScene("plx_config_midsweep", seed, records,
+                    settings(GAP_R=1, GAP_AZ=1), events=events)
+
+
+def plx_same_cycle(seed=SEEDS["plx_same_cycle"], plot_max=8, writes=48):
+    """Trains of FLUSH writes over every cycle in which a flush can end.
+
+    Writes are two cycles apart, so the second train starts one cycle later
+    than the first to meet the other parity.
+    """
+    build = StreamBuilder(seq=90, azimuth=0x7000, cells=512)
+    lead_in(build)
+    row = spots([40 + 60 * k for k in range(6)])
+    for _ in range(2):
+        build.sweep(row).advance(32)
+    first = len(build.records)
+    for _ in range(2):
+        build.sweep(row).advance(32)
+    second = len(build.records)
+    build.sweep(row).advance(32)
+    empties(build, 2, 32)
+    records = pace(build.records)
+    delay(records, first, 4 * writes)
+    delay(records, second, 4 * writes)
+    flush = regs.CTRL_ENABLE | regs.CTRL_FLUSH
+    events = []
+    for position, parity in ((first, 0), (second, 1)):
+        start = records[position - 1].cycle + SWEEP_GAP // 2 + parity
+        events += [(position, "c%d" % (start + 2 * k), "CTRL", flush)
+                   for k in range(writes)]
+    notes = ("whether a write met the end of a flush is not visible in the",
+             "records or counters; plots, FLUSH reading 0 and FLUSH_DONE are checked")
+    return PlxScene("plx_same_cycle", seed, records, settings(GAP_AZ=3),
+                    events=events, plot_max=plot_max, notes=notes)
+
+
+# -----------------------------------------------------------------------------
+# Review cases
+# -----------------------------------------------------------------------------
+def plx_gap_r_raise(seed=SEEDS["plx_gap_r_raise"]):
+    """GAP_R raised from 1 to 3 between plots four cells apart.
+
+    The pair at 100 merges a sweep late. The lower plot of the pair at 300
+    gets no second run and closes alone.
+    """
+    build = StreamBuilder(seq=120, azimuth=0x0800, cells=512)
+    lead_in(build)
+    build.sweep(spots(range(100, 104)) + spots(range(106, 111))
+                + spots(range(300, 304)) + spots(range(306, 311))).advance(16)
+    raised = len(build.records)
+    build.sweep(spots(range(107, 113)) + spots(range(307, 313))).advance(16)
+    build.sweep(spots(range(100, 113), 4.0) + spots(range(308, 314))).advance(16)
+    build.sweep(spots(range(100, 113), 4.0)).advance(16)
+    empties(build, 3, 16)
+    events = [(raised, "r%d" % raised, "GAP_R", 3)]
+    return PlxScene("plx_gap_r_raise", seed, build.records,
+                    settings(GAP_R=1, GAP_AZ=1), events=events)
+
+
+def plx_extent_merge(seed=SEEDS["plx_extent_merge"]):
+    """Plot A reaches EXT_AZ in the sweep whose run first joins it to B.
+
+    B then ages out, so TRUNCATED on it comes from A's close alone.
+    """
+    build = StreamBuilder(seq=9, azimuth=0x0900, cells=512)
+    lead_in(build)
+    a = spots(range(100, 106))
+    b = spots(range(108, 111), 4.0)
+    build.sweep(a).advance(16)
+    build.sweep(a).advance(16)
+    build.sweep(a + b).advance(16)
+    build.sweep(a + b).advance(16)
+    for _ in range(2):
+        build.sweep(spots(range(100, 111), 3.5)).advance(16)
+    empties(build, 4, 16)
+    return PlxScene("plx_extent_merge", seed, build.records,
+                    settings(GAP_R=1, GAP_AZ=2, EXT_AZ=4))
+
+
+def plx_cut_middle_close(seed=SEEDS["plx_cut_middle_close"]):
+    """Two valleys make three plots, and the middle one closes first."""
+    build = StreamBuilder(seq=9, azimuth=0x0A00, cells=512)
+    lead_in(build)
+    build.sweep(cells(100, (9.0, 8.0, 6.5, 9.0, 6.5, 9.0, 8.0))).advance(16)
+    for _ in range(3):
+        build.sweep(cells(100, (9.0, 8.0, 8.0)) + cells(105, (9.0, 8.0))).advance(16)
+    for _ in range(3):
+        build.sweep(cells(100, (8.0, 8.5, 8.0, 7.5, 7.5, 8.0, 8.0))).advance(16)
+    empties(build, 4, 16)
+    return PlxScene("plx_cut_middle_close", seed, build.records,
+                    settings(GAP_R=1, SPLIT_DROP=q610(2.0), GAP_AZ=2))
+
+
+def queue_sweeps(build, count, first_cell, width=1, step=8):
+    """`count` sweeps of one short target each, every one closing a sweep later."""
+    for k in range(count):
+        build.sweep(spots(range(first_cell + step * k, first_cell + step * k + width))).advance(16)
+    return build
+
+
+def plx_close_queue_full(seed=SEEDS["plx_close_queue_full"], plot_max=8):
+    """One close per sweep into a stalled sink until the queue overflows.
+
+    While the sink is stalled the report path holds two plots and the queue
+    PLOT_MAX, so the later closes are dropped and the first close after the
+    release carries their count.
+    """
+    build = StreamBuilder(seq=1, azimuth=0x0B00, cells=1024)
+    lead_in(build)
+    queue_sweeps(build, 2, 20)
+    stall = len(build.records)
+    queue_sweeps(build, plot_max + REPORT_HELD + 4, 100)
+    release = len(build.records)
+    queue_sweeps(build, 3, 600)
+    empties(build, 3, 16)
+    records = pace(build.records, gap=DRAIN_GAP)
+    events = [(stall, None, "SINK", 1), (release, None, "SINK", 0)]
+    return PlxScene("plx_close_queue_full", seed, records, settings(GAP_AZ=0),
+                    events=events, plot_max=plot_max,
+                    params={"report_held": REPORT_HELD})
+
+
+def plx_lost_rejected(seed=SEEDS["plx_lost_rejected"], plot_max=8):
+    """A drop at a full queue, then a rejected close, then a reported one."""
+    build = StreamBuilder(seq=1, azimuth=0x0C00, cells=1024)
+    lead_in(build)
+    stall = len(build.records)
+    queue_sweeps(build, plot_max + REPORT_HELD + 1, 100, width=2)
+    queue_sweeps(build, 1, 600)
+    release = len(build.records)
+    queue_sweeps(build, 2, 700, width=2)
+    empties(build, 3, 16)
+    records = pace(build.records, gap=DRAIN_GAP)
+    events = [(stall, None, "SINK", 1), (release, None, "SINK", 0)]
+    return PlxScene("plx_lost_rejected", seed, records,
+                    settings(GAP_AZ=0, MIN_CELLS=2), events=events,
+                    plot_max=plot_max, params={"report_held": REPORT_HELD})
+
+
+def plx_id_churn(seed=SEEDS["plx_id_churn"], plot_max=8, rounds=8):
+    """Merges and drops that each free an id, many times over 2 PLOT_MAX ids.
+
+    Each round opens six plots as three split pairs, merges every pair and
+    closes the three. The middle rounds run with the sink stalled and the
+    queue full, so their closes are dropped.
+    """
+    build = StreamBuilder(seq=500, azimuth=0x0D00, cells=1024)
+    lead_in(build)
+    halves = [c for k in range(3) for c in spots([100 * (k + 1), 100 * (k + 1) + 1,
+                                                   100 * (k + 1) + 4, 100 * (k + 1) + 5])]
+    whole = [c for k in range(3) for c in spots(range(100 * (k + 1), 100 * (k + 1) + 6), 4.0)]
+
+    def churn(count):
+        for _ in range(count):
+            build.sweep(halves).advance(16)
+            build.sweep(whole).advance(16)
+            build.sweep([]).advance(16)
+
+    churn(rounds)
+    stall = len(build.records)
+    churn(rounds)
+    release = len(build.records)
+    churn(rounds)
+    empties(build, 2, 16)
+    records = pace(build.records, gap=DRAIN_GAP)
+    events = [(stall, None, "SINK", 1), (release, None, "SINK", 0)]
+    return PlxScene("plx_id_churn", seed, records, settings(GAP_R=1, GAP_AZ=0),
+                    events=events, plot_max=plot_max,
+                    params={"report_held": REPORT_HELD})
+
+
+def fillers(count=200, first=1000):
+    """Single-cell targets three cells apart, to lengthen a pass."""
+    return spots(range(first, first + 3 * count, 3), 2.0)
+
+
+def plx_cut_first_cell(seed=SEEDS["plx_cut_first_cell"]):
+    """The first two detections of a sweep lie on either side of a live cut.
+
+    Two hundred plots above the pair age in the pass after the sweep's
+    summary, so the next sweep's records wait in the input FIFO and reach
+    the run builder back to back.
+    """
+    build = StreamBuilder(seq=30, azimuth=0x0E00, cells=2048)
+    lead_in(build)
+    build.sweep(cells(98, (9.0, 6.5, 9.0, 8.0)) + fillers()).advance(16)
+    build.sweep(cells(98, (8.0, 7.5, 8.0, 8.0))).advance(16)
+    build.sweep(cells(99, (7.5, 8.0, 8.0))).advance(16)
+    build.sweep(cells(99, (7.5, 8.0, 8.0))).advance(16)
+    empties(build, 4, 16)
+    return PlxScene("plx_cut_first_cell", seed, build.records,
+                    settings(GAP_R=1, SPLIT_DROP=q610(2.0), GAP_AZ=2))
+
+
+def plx_back_to_back(seed=SEEDS["plx_back_to_back"]):
+    """A clean sweep after an OVERFLOW one, its successor queued behind its pass."""
+    build = StreamBuilder(seq=64, azimuth=0x0F00, cells=2048)
+    lead_in(build)
+    build.sweep(cells(100, (3.0, 4.0, 3.0)) + fillers(), flags=FLAG_OVERFLOW).advance(16)
+    build.sweep(cells(100, (3.0, 4.0, 3.0)) + cells(300, (4.0, 4.5, 4.0))).advance(16)
+    for _ in range(3):
+        build.sweep(cells(300, (4.0, 4.5, 4.0))).advance(16)
+    empties(build, 5, 16)
+    return PlxScene("plx_back_to_back", seed, build.records, settings(GAP_AZ=3))
+
+
+def plx_cfar_reset(seed=SEEDS["plx_cfar_reset"]):
+    """The detector is reset inside a sweep, twice.
+
+    The first time the radar stops and FLUSH is written after the open
+    sweep has stalled, which ends it without a summary. A late record of
+    that sweep is then an input error. The second time no flush is due, so
+    the sweep stays open through the pause and ends when group 0 arrives.
+    """
+    build = StreamBuilder(seq=496, azimuth=0x1100, cells=512)
+    lead_in(build)
+    target = cells(300, (3.0, 4.0, 4.5, 3.5))
+    for _ in range(3):
+        build.sweep(target).advance(16)
+    build.sweep(target[:2], summary=False)
+    first_pause = len(build.records)
+    build.detection(302, level(4.5), BASE, seq=500)
+    build.seq = 0
+    for _ in range(3):
+        build.sweep(target).advance(16)
+    build.sweep(target[:3], summary=False)
+    second_pause = len(build.records)
+    build.seq = 0
+    for _ in range(2):
+        build.sweep(target).advance(16)
+    empties(build, 3, 16)
+    records = pace(build.records)
+    delay(records, first_pause, STALL_IDLE)
+    delay(records, second_pause, STALL_IDLE)
+    flush_at = records[first_pause - 1].cycle + STALL_IDLE - 1000
+    events = [(first_pause, None, "IDLE", 0),
+              (first_pause, "c%d" % flush_at, "CTRL", regs.CTRL_ENABLE | regs.CTRL_FLUSH),
+              (second_pause, None, "IDLE", 0)]
+    return PlxScene("plx_cfar_reset", seed, records, settings(), events=events,
+                    params={"watchdog": 2 * STALL_IDLE})
+
+
+# -----------------------------------------------------------------------------
+# Configuration limits
+# -----------------------------------------------------------------------------
+def plx_gap_r_limits(seed=SEEDS["plx_gap_r_limits"]):
+    """Gaps and touching at GAP_R 0, then at GAP_R 3."""
+    build = StreamBuilder(seq=10, azimuth=0x1200, cells=512)
+    lead_in(build)
+    build.sweep(spots([100, 101, 103, 200, 201, 202])).advance(16)
+    build.sweep(spots([102, 103, 203, 204])).advance(16)
+    build.sweep(spots([204, 206])).advance(16)
+    empties(build, 2, 16)
+    raised = len(build.records)
+    build.sweep(spots([100, 104, 300, 305])).advance(16)
+    build.sweep(spots([108, 109, 310])).advance(16)
+    build.sweep(spots([113, 116, 300])).advance(16)
+    empties(build, 2, 16)
+    events = [(raised, "r%d" % raised, "GAP_R", 3)]
+    return PlxScene("plx_gap_r_limits", seed, build.records,
+                    settings(GAP_R=0, GAP_AZ=0), events=events)
+
+
+def plx_gap_az_limits(seed=SEEDS["plx_gap_az_limits"]):
+    """Misses and skipped sequence numbers at GAP_AZ 0, then at GAP_AZ 15."""
+    build = StreamBuilder(seq=20, azimuth=0x1300, cells=512)
+    lead_in(build)
+    target = cells(100, (3.0, 4.0))
+    build.sweep(target).sweep(target).sweep([]).sweep(target)
+    build.sweep(target, skip=1).sweep(target)
+    empties(build, 2, 0)
+    raised = len(build.records)
+    build.sweep(target)
+    empties(build, 15, 0)
+    build.sweep(target)
+    empties(build, 16, 0)
+    build.sweep(target).sweep(target, skip=15).sweep(target, skip=16)
+    build.sweep(target).sweep(target, skip=14).sweep([], skip=15)
+    empties(build, 2, 0)
+    events = [(raised, "r%d" % raised, "GAP_AZ", 15)]
+    return PlxScene("plx_gap_az_limits", seed, build.records,
+                    settings(GAP_AZ=0), events=events)
+
+
+def plx_split_drop(seed=SEEDS["plx_split_drop"]):
+    """The same returns at SPLIT_DROP 0 and at 1.0, with valleys at the limit."""
+    build = StreamBuilder(seq=40, azimuth=0x1400, cells=512)
+
+    def phase():
+        lead = len(build.records)
+        build.sweep(boats(True)
+                    + cells(200, (6.0, 5.0, 6.0))
+                    + cells(300, (6.0, 5.0 + 1 / 1024, 6.0))).advance(16)
+        for drop in (0.0, 1.0, 1.0, 0.0):
+            build.sweep(boats(False, a_drop=drop)).advance(16)
+        empties(build, 3, 16)
+        return lead
+
+    lead_in(build)
+    phase()
+    raised = phase()
+    events = [(raised, "r%d" % raised, "SPLIT_DROP", q610(1.0))]
+    return PlxScene("plx_split_drop", seed, build.records,
+                    settings(GAP_R=0, SPLIT_DROP=0), events=events)
+
+
+SCENES = {name: globals()[name] for name in SEEDS}

@@ -12,8 +12,8 @@ from plxmodel.casefile import CaseFolder
 from plxmodel.records import Detection, Raw, StreamBuilder, Summary
 from plxmodel.scene import CircularScan, Scene, SectorScan, Target, TimeBase, cfar_set
 
-SMALL = {"band_widths": dict(length=256, sweeps=6),
-         "flush_full": dict(plot_max=16, length=256)}
+SMALL = {"plx_band": dict(length=256, sweeps=6),
+         "plx_flush_full": dict(plot_max=16, length=256)}
 
 
 def build(name):
@@ -127,7 +127,7 @@ def test_scene_stream_is_legal(name):
     scene = build(name)
     assert scene.seed == scenes.SEEDS[name]
     assert set(scenes.DEFAULTS) <= set(scene.settings)
-    if name == "malformed":
+    if name == "plx_malformed":
         return
     for seq, detections, summary in sweeps_of(scene.records):
         ranges = [d.range for d in detections]
@@ -138,28 +138,28 @@ def test_scene_stream_is_legal(name):
 
 
 def test_scene_features():
-    seqs = [r.seq for r in build("seq_wrap").records if isinstance(r, Summary)]
+    seqs = [r.seq for r in build("plx_seq_wrap").records if isinstance(r, Summary)]
     assert 0xFFFF in seqs and 0 in seqs
 
-    tags = [r.azimuth for r in build("azimuth_zero").records if isinstance(r, Summary)]
+    tags = [r.azimuth for r in build("plx_azimuth_wrap").records if isinstance(r, Summary)]
     assert any(a > 0xF000 for a in tags) and any(a < 0x1000 for a in tags)
 
-    tags = [r.azimuth for r in build("sector_reverse").records if isinstance(r, Summary)]
+    tags = [r.azimuth for r in build("plx_sector_reverse").records if isinstance(r, Summary)]
     steps = {(b - a) & 0xFFFF for a, b in zip(tags, tags[1:])}
     assert steps == {64, 0xFFFF - 63}
 
-    summaries = [r for r in build("overflow_merged").records if isinstance(r, Summary)]
+    summaries = [r for r in build("plx_overflow_merged").records if isinstance(r, Summary)]
     assert any(s.flags & records.FLAG_MERGED and s.lost for s in summaries)
     assert any(s.flags & records.FLAG_OVERFLOW and s.dropped for s in summaries)
     seqs = [s.seq for s in summaries]
     assert seqs != list(range(seqs[0], seqs[0] + len(seqs)))
 
-    stream = build("malformed").records
+    stream = build("plx_malformed").records
     assert sum(isinstance(r, Raw) for r in stream) == 4
 
 
 def test_band_is_full_size():
-    scene = scenes.band_widths(length=4096, sweeps=3)
+    scene = scenes.plx_band(length=4096, sweeps=3)
     lead, first = sweeps_of(scene.records)[:2]
     assert not lead[1]
     assert len(first[1]) == 4096 - 21 and all(d.weight == 0xFFFF for d in first[1])
@@ -169,7 +169,7 @@ def test_band_is_full_size():
 # Case folder
 # -----------------------------------------------------------------------------
 def test_case_folder_round_trip(tmp_path):
-    scene = build("flush_full")
+    scene = build("plx_flush_full")
     folder = CaseFolder(scene.name, scene.seed, scene.records,
                         {"plot_max": scene.plot_max})
     folder.write_register("r0", 0x004, 1)
@@ -190,3 +190,14 @@ def test_case_folder_round_trip(tmp_path):
     assert cycles == sorted(cycles)
     params = open(os.path.join(str(tmp_path), "params.txt")).read().split("\n")
     assert "plot_max 16" in params and "beats %d" % len(beats) in params
+
+
+def test_every_review_row_has_a_scene():
+    rows = {row for covered in scenes.REVIEW.values() for row in covered}
+    assert rows == {"X%d" % n for n in range(1, 19)}
+    assert set(scenes.REVIEW) <= set(scenes.SCENES) == set(scenes.SEEDS)
+
+
+def test_scene_names():
+    assert all(name.startswith("plx_") for name in scenes.SCENES)
+    assert len(set(scenes.SEEDS.values())) == len(scenes.SEEDS)
