@@ -172,8 +172,8 @@ def test_input_errors():
 # -----------------------------------------------------------------------------
 # Scenes
 # -----------------------------------------------------------------------------
-SMALL = {"band_widths": dict(length=1000, sweeps=8),
-         "flush_full": dict(plot_max=16, length=256)}
+SMALL = {"plx_band": dict(length=1000, sweeps=8),
+         "plx_flush_full": dict(plot_max=16, length=256)}
 
 
 def scene_model(name, **sizes):
@@ -182,76 +182,84 @@ def scene_model(name, **sizes):
     return scene, model
 
 
-def sides_kept(plots):
-    return all(p.range_max <= 110 or p.range_min >= 111 for p in plots)
-
-
-def test_scene_sticky_cut():
-    _, model = scene_model("sticky_cut")
-    assert len(model.plots) == 2 and sides_kept(model.plots)
-    assert all(p.flags == pf.SPLIT and p.sweeps == 7 for p in model.plots)
-
-
-def test_scene_cut_split():
-    _, model = scene_model("cut_split")
-    first, second, boat_b = model.plots
-    assert sides_kept(model.plots) and not any(p.flags & pf.MERGED for p in model.plots)
-    assert (first.sweeps, second.sweeps, boat_b.sweeps) == (5, 3, 8)
-    assert first.range_max == second.range_max == 110 and boat_b.range_min == 111
-
-
-def test_scene_cut_extent():
-    _, model = scene_model("cut_extent")
-    assert sides_kept(model.plots) and not any(p.flags & pf.MERGED for p in model.plots)
-    assert all(p.flags & pf.TRUNCATED and p.sweeps <= 4 for p in model.plots)
-    assert len(model.plots) == 5
-
-
 def test_scene_merge_late():
-    _, model = scene_model("merge_late")
+    _, model = scene_model("plx_merge_late")
     (plot,) = model.plots
     assert plot.flags == pf.MERGED and plot.sweeps == 6 and plot.cells == 57
 
 
 def test_scene_capacity():
-    scene, model = scene_model("capacity")
+    scene, model = scene_model("plx_capacity")
     assert len(model.plots) == scene.plot_max
     assert model.counters["CNT_PLOT_FULL"] == 4 * 4
 
 
-def test_scene_flush_full():
-    scene, model = scene_model("flush_full")
-    flushed = [p for p in model.plots if p.flags & pf.FLUSHED]
-    assert len(flushed) >= scene.plot_max
-    assert [p.range_min for p in flushed[:scene.plot_max]] == \
-        sorted(p.range_min for p in flushed[:scene.plot_max])
-
-
 def test_scene_malformed():
-    _, model = scene_model("malformed")
+    _, model = scene_model("plx_malformed")
     assert model.counters["CNT_INPUT_ERR"] == 5
 
 
 def test_scene_azimuth_and_wrap():
-    _, model = scene_model("azimuth_zero")
+    _, model = scene_model("plx_azimuth_wrap")
     crossing = [p for p in model.plots if p.azimuth_first > 0xF000 and p.azimuth_last < 0x1000]
     assert crossing and all(p.cells > 10 for p in crossing)
-    _, model = scene_model("seq_wrap")
+    _, model = scene_model("plx_seq_wrap")
     assert any(p.sweeps >= 12 for p in model.plots)
 
 
 def test_scene_overflow_merged_marks_incomplete():
-    _, model = scene_model("overflow_merged")
+    _, model = scene_model("plx_overflow_merged")
     assert any(p.flags & pf.INCOMPLETE and p.sweeps > 1 for p in model.plots)
 
 
-def test_scene_band_widths_full_size():
-    _, model = scene_model("band_widths", length=4096, sweeps=255)
-    band = model.plots[0]
-    assert band.flags == pf.MERGED | pf.TRUNCATED and band.sweeps == 255
-    assert band.cells > 1 << 19 and band.cells < 1 << 20
-    assert band.sum_w > 1 << 35 and band.sum_w < 1 << 36
-    assert band.range_min == 0 and band.range_max == 4095
+def test_scene_gap_r_limits():
+    _, model = scene_model("plx_gap_r_limits")
+    spans = [(p.range_min, p.range_max, p.sweeps) for p in model.plots]
+    assert (100, 103, 2) in spans and (200, 204, 3) in spans and (206, 206, 1) in spans
+    assert (300, 300, 1) in spans and (305, 305, 1) in spans and (100, 116, 3) in spans
+
+
+def test_scene_gap_az_limits():
+    _, model = scene_model("plx_gap_az_limits")
+    assert [(p.cells // 2, p.sweeps) for p in model.plots] == \
+        [(2, 2), (1, 1), (2, 2), (2, 17), (2, 17), (3, 17)]
+
+
+def test_scene_split_drop():
+    _, model = scene_model("plx_split_drop")
+    plain, split = model.plots[:3], model.plots[3:]
+    assert not any(p.flags & pf.SPLIT for p in plain)
+    assert [p.cells for p in plain] == [3, 3, 110]
+    at_limit = [p for p in split if 200 <= p.range_min < 300]
+    short = [p for p in split if 300 <= p.range_min < 400]
+    assert [p.cells for p in at_limit] == [2, 1] and [p.cells for p in short] == [3]
+    assert len([p for p in split if p.range_max <= 110]) == 2
+
+
+def test_scene_flush_midsweep():
+    _, model = scene_model("plx_flush_midsweep")
+    assert all(p.flags == pf.FLUSHED for p in model.plots)
+    assert [p.sweeps for p in model.plots] == [3, 3, 2, 2, 3, 3]
+
+
+def test_scene_record_stall_changes_nothing():
+    scene, model = scene_model("plx_record_stall")
+    free = Extractor(scene.plot_max)
+    for name, value in scene.settings.items():
+        free.write(name, value)
+    free.write("CTRL", regs.CTRL_ENABLE)
+    free.records(scene.records)
+    free.write("CTRL", regs.CTRL_ENABLE | regs.CTRL_FLUSH)
+    assert model.plots == free.plots and model.counters == free.counters
+    assert scene.ready_pct < 100
+
+
+def test_scene_close_queue_full():
+    scene, model = scene_model("plx_close_queue_full")
+    assert model.counters["CNT_DROPPED"] == 4
+    assert [p.lost for p in model.plots] == [0] * 11 + [4] + [0] * 3
+    kept = [p.range_min for p in model.plots]
+    assert kept[:11] == [20, 28] + [100 + 8 * k for k in range(scene.plot_max + 1)]
 
 
 @pytest.mark.parametrize("name", sorted(scenes.SCENES))
@@ -262,4 +270,6 @@ def test_scene_folder_writes(name, tmp_path):
     lines = [l for l in open(tmp_path / "plot_exp.txt") if not l.startswith("#")]
     assert len(lines) == 5 * len(model.plots)
     reads = [l for l in open(tmp_path / "apb.txt") if l.startswith("R end")]
-    assert len(reads) == len(regs.COUNTERS)
+    assert len(reads) == len(regs.COUNTERS) + 2
+    params = [l.split() for l in open(tmp_path / "params.txt") if not l.startswith("#")]
+    assert all(len(f) == 2 and f[1].isdigit() for f in params)
