@@ -160,7 +160,7 @@ class Extractor:
     # Registers
     # -------------------------------------------------------------------------
     def write(self, name, value):
-        """Write a configuration field or CTRL; return pslverr."""
+        """Write a configuration field or CTRL and return pslverr."""
         if name == "CTRL":
             self.enable = bool(value & regs.CTRL_ENABLE)
             if value & regs.CTRL_FLUSH:
@@ -173,7 +173,7 @@ class Extractor:
         return err
 
     def stall_sink(self, stalled):
-        """Hold or release the plot sink; a release lets every plot out."""
+        """Hold or release the plot sink. A release lets every plot out."""
         self.sink_stalled = stalled
         if not stalled:
             self.held = 0
@@ -189,6 +189,8 @@ class Extractor:
     def beats(self, beats):
         """Feed raw beats; records are taken at each tlast."""
         for beat in beats:
+            if self.sweep is not None:
+                self.sweep.stalled = False
             self.pending_beats.append(beat)
             if beat[1]:
                 self.record(split_beats(self.pending_beats)[0])
@@ -216,8 +218,6 @@ class Extractor:
             return
         self._count("CNT_RECORDS")
 
-        if sweep is not None:
-            sweep.stalled = False
         if sweep is not None and record.seq != sweep.seq:
             self._end_sweep(summary=None)
         if self.sweep is None:

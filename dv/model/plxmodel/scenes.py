@@ -12,6 +12,7 @@ threshold BASE.
 from dataclasses import dataclass, field
 
 from . import regs
+from .model import REPORT_HELD
 from .records import FLAG_MERGED, FLAG_OVERFLOW, StreamBuilder, Summary
 from .scene import (CircularScan, Scene, SectorScan, Target, TimeBase,
                     cfar_set, q610)
@@ -96,7 +97,6 @@ SLOT = 24
 SWEEP_GAP = 400
 DRAIN_GAP = 1500
 STALL_IDLE = 70000
-REPORT_HELD = 2
 
 
 @dataclass
