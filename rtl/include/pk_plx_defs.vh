@@ -109,6 +109,28 @@ localparam PLX_CUT_VALLEY         = 1'b0;
 localparam PLX_CUT_EXTENT         = 1'b1;
 
 // -----------------------------------------------------------------------------
+// Plot store entry
+// -----------------------------------------------------------------------------
+localparam PLX_ST_N_LSB           = 0;          // [19:0]    cell count
+localparam PLX_ST_SW_LSB          = 20;         // [55:20]   sum of w
+localparam PLX_ST_SWR_LSB         = 56;         // [103:56]  sum of w*r
+localparam PLX_ST_SWA_LSB         = 104;        // [155:104] sum of w*da, signed
+localparam PLX_ST_RMIN_LSB        = 156;        // [167:156]
+localparam PLX_ST_RMAX_LSB        = 168;        // [179:168]
+localparam PLX_ST_FIRST_LSB       = 180;        // [195:180] first sequence number
+localparam PLX_ST_AZ_FIRST_LSB    = 196;        // [211:196]
+localparam PLX_ST_LAST_LSB        = 212;        // [227:212] last sequence number
+localparam PLX_ST_AZ_LAST_LSB     = 228;        // [243:228]
+localparam PLX_ST_PEAK_LSB        = 244;        // [259:244]
+localparam PLX_ST_PEAK_R_LSB      = 260;        // [271:260]
+localparam PLX_ST_PEAK_AZ_LSB     = 272;        // [287:272]
+localparam PLX_ST_TIME_LSB        = 288;        // [351:288] trigger time of the peak sweep
+localparam PLX_ST_VALLEY          = 352;        // azimuth valley flag
+localparam PLX_ST_VLEVEL_LSB      = 353;        // [368:353] valley level V
+localparam PLX_ST_FLAGS_LSB       = 369;        // [376:369] plot flags
+localparam PLX_ST_W               = 377;
+
+// -----------------------------------------------------------------------------
 // Registers
 // -----------------------------------------------------------------------------
 localparam PLX_APB_AW             = 12;
@@ -199,6 +221,19 @@ localparam PLX_BQ_DEPTH           = PLOT_MAX;
 localparam PLX_CLOSE_DEPTH        = PLOT_MAX;
 localparam PLX_OPEN_W             = $clog2(PLOT_MAX) + 1;
 localparam PLX_RUN_DEPTH          = 8;
+
+// List entry, one open plot with the live boundary above it
+localparam PLX_LE_ID_LSB          = 0;
+localparam PLX_LE_LO_LSB          = PLX_LE_ID_LSB + PLX_ID_W;
+localparam PLX_LE_HI_LSB          = PLX_LE_LO_LSB + PLX_RNG_W;
+localparam PLX_LE_AGE_LSB         = PLX_LE_HI_LSB + PLX_RNG_W;
+localparam PLX_LE_FIRST_LSB       = PLX_LE_AGE_LSB + PLX_AGE_W;
+localparam PLX_LE_LAZY            = PLX_LE_FIRST_LSB + PLX_SEQ_W;  // INCOMPLETE not yet in the store
+localparam PLX_LE_BVALID          = PLX_LE_LAZY + 1;
+localparam PLX_LE_BKIND           = PLX_LE_BVALID + 1;
+localparam PLX_LE_BPOS_LSB        = PLX_LE_BKIND + 1;
+localparam PLX_LE_W               = PLX_LE_BPOS_LSB + PLX_RNG_W;
+localparam PLX_BQ_W               = PLX_RNG_W + 1;                 // kind above position
 
 // Records pk_cfar can send while the input is held for a list walk and a
 // flush, rounded up to a power of two.
