@@ -97,7 +97,7 @@ module pk_plx_asc #(
   input wire [PLX_MIN_SWEEPS_W-1:0] in_cfg_min_sweeps;
   input wire in_flush;
   output reg asc_flush_done;
-  output wire asc_pass_done;
+  output reg asc_pass_done;
   output wire asc_bq_valid;
   output wire [PLX_RNG_W-1:0] asc_bq_pos;
   output wire asc_bq_kind;
@@ -142,7 +142,10 @@ module pk_plx_asc #(
   reg asc_busy_q;
   reg asc_flushing_q;
   reg asc_flush_run_q;
+  reg asc_pass_tail_q;
+  reg asc_flush_tail_q;
   wire asc_idle;
+  wire bq_settled;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -185,33 +188,48 @@ module pk_plx_asc #(
     end
   end
 
-  // pass and flush sequencing
+  // Pass and flush sequencing. The end of a pass or flush is reported once
+  // the boundary queue head for the next sweep is in place.
   wire flush_last;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      asc_busy_q      <= 1'b0;
-      asc_flushing_q  <= 1'b0;
-      asc_flush_run_q <= 1'b0;
-      asc_flush_done  <= 1'b0;
+      asc_busy_q       <= 1'b0;
+      asc_flushing_q   <= 1'b0;
+      asc_flush_run_q  <= 1'b0;
+      asc_flush_done   <= 1'b0;
+      asc_pass_done    <= 1'b0;
+      asc_pass_tail_q  <= 1'b0;
+      asc_flush_tail_q <= 1'b0;
     end else begin
       if (pass_start) begin
         asc_busy_q <= 1'b1;
-      end else if (pass_done) begin
+      end else if (asc_pass_done) begin
         asc_busy_q <= 1'b0;
       end
       if (in_flush && asc_idle) begin
         asc_flushing_q <= 1'b1;
-      end else if (flush_last) begin
+      end else if (asc_flush_done) begin
         asc_flushing_q <= 1'b0;
       end
-      asc_flush_run_q <= asc_flushing_q && !flush_last;
-      asc_flush_done  <= flush_last;
+      asc_flush_run_q <= asc_flushing_q && !flush_last && !asc_flush_tail_q && !asc_flush_done;
+
+      if (pass_done) begin
+        asc_pass_tail_q <= 1'b1;
+      end else if (bq_settled) begin
+        asc_pass_tail_q <= 1'b0;
+      end
+      if (flush_last) begin
+        asc_flush_tail_q <= 1'b1;
+      end else if (bq_settled) begin
+        asc_flush_tail_q <= 1'b0;
+      end
+      asc_pass_done  <= asc_pass_tail_q && bq_settled;
+      asc_flush_done <= asc_flush_tail_q && bq_settled;
     end
   end
 
   assign asc_idle = !asc_busy_q && !asc_flushing_q;
-  assign asc_pass_done = pass_done;
 
   // ===========================================================================
   // List banks
@@ -343,7 +361,8 @@ module pk_plx_asc #(
     end
   end
 
-  /* verilator lint_off PINCONNECTEMPTY */
+  wire bq_done;
+
   pk_plx_asc_rdq #(
       .DEPTH(PLX_BQ_DEPTH),
       .WIDTH(PLX_BQ_W)
@@ -355,12 +374,13 @@ module pk_plx_asc #(
       .pop       (run_bq_pop),
       .head_valid(asc_bq_valid),
       .head_data (bq_head),
-      .done      (),
+      .done      (bq_done),
       .ram_rd    (bq_rd),
       .ram_addr  (bq_addr),
       .ram_rdata (asc_bq_cur_q ? bq_rdata1 : bq_rdata0)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign bq_settled  = asc_bq_valid || bq_done;
 
   assign asc_bq_pos  = bq_head[PLX_RNG_W-1:0];
   assign asc_bq_kind = bq_head[PLX_RNG_W];

@@ -450,7 +450,8 @@ module pk_plx_asc_pass #(
           cmp_trunc_q <= 1'b0;
           cmp_max_e_q <= asc_rhi_s1;
         end else if (is_plot && p_join) begin
-          if (le_hi > cmp_max_hi_q) begin
+          cmp_plot_q <= 1'b1;
+          if (!cmp_plot_q || (le_hi > cmp_max_hi_q)) begin
             cmp_max_hi_q <= le_hi;
           end
           if (over) begin
