@@ -430,6 +430,8 @@ module pk_plx_asc_pass #(
       if (asc_adv_s1) begin
         if (is_bnd || is_end) begin
           cmp_valid_q <= 1'b0;
+        end else if (ageout) begin
+          cmp_valid_q <= cmp_valid_q;
         end else if (start_new && is_plot) begin
           cmp_valid_q      <= 1'b1;
           cmp_run_q        <= 1'b0;
