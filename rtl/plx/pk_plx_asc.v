@@ -546,6 +546,7 @@ module pk_plx_asc #(
   wire merge_free;
   wire [PLX_ID_W-1:0] merge_free_id;
   wire new_plot;
+  wire end_closed;
   reg [PLX_OPEN_W-1:0] asc_open_q;
 
   pk_plx_asc_end #(
@@ -607,6 +608,7 @@ module pk_plx_asc #(
       .free_valid    (merge_free),
       .free_id       (merge_free_id),
       .new_plot      (new_plot),
+      .closed        (end_closed),
       .plot_full     (asc_plot_full),
       .list_wr       (list_wr),
       .list_wr_data  (list_wr_data),
@@ -690,7 +692,7 @@ module pk_plx_asc #(
         asc_lost_q <= asc_lost_q + 1'b1;
       end
       asc_open_q <= asc_open_q + {{(PLX_OPEN_W - 1) {1'b0}}, new_plot}
-                  - {{(PLX_OPEN_W - 1) {1'b0}}, close_req}
+                  - {{(PLX_OPEN_W - 1) {1'b0}}, (end_closed || lh_pop_flush)}
                   - {{(PLX_OPEN_W - 1) {1'b0}}, merge_free};
     end
   end

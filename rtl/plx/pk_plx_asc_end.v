@@ -61,6 +61,7 @@ module pk_plx_asc_end #(
     free_valid,
     free_id,
     new_plot,
+    closed,
     plot_full,
     list_wr,
     list_wr_data,
@@ -145,6 +146,7 @@ module pk_plx_asc_end #(
   output wire free_valid;
   output wire [PLX_ID_W-1:0] free_id;
   output wire new_plot;
+  output wire closed;
   output wire plot_full;
   output wire list_wr;
   output wire [PLX_LE_W-1:0] list_wr_data;
@@ -618,6 +620,9 @@ module pk_plx_asc_end #(
   assign free_valid = s6_free;
   assign free_id = e_free_id_s6;
   assign new_plot = alloc_now;
+
+  // A split close leaves room in the cycle its successor takes it.
+  assign closed = s6_cls || age_close || (fin_ext && f_split_s6);
   assign plot_full = fin_new && full;
 
   always @(posedge clk or negedge rst_n) begin
