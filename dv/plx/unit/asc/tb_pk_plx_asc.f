@@ -7,4 +7,5 @@ rtl/plx/pk_plx_asc_ids.v
 rtl/plx/pk_plx_asc_pass.v
 rtl/plx/pk_plx_asc_end.v
 rtl/plx/pk_plx_asc.v
+dv/plx/checkers/pk_plx_asc_chk.sv
 dv/plx/unit/asc/tb_pk_plx_asc.sv

@@ -148,13 +148,35 @@ module tb;
     if (fd == 0) begin
       $fatal(1, "cannot open %s", path);
     end
-    while ($fgets(line, fd) > 0) begin
+    while ($fgets(
+        line, fd
+    ) > 0) begin
       if (line.len() < 1 || line[0] == "#" || line[0] == "\n") continue;
       kind = line[0];
       for (int k = 0; k < NF; k++) f[k] = '0;
-      n = $sscanf(line.substr(2, line.len() - 1), "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h",
-                  f[0], f[1], f[2], f[3], f[4], f[5], f[6], f[7], f[8], f[9], f[10], f[11],
-                  f[12], f[13], f[14], f[15], f[16]);
+      n = $sscanf(
+          line.substr(
+              2, line.len() - 1
+          ),
+          "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h",
+          f[0],
+          f[1],
+          f[2],
+          f[3],
+          f[4],
+          f[5],
+          f[6],
+          f[7],
+          f[8],
+          f[9],
+          f[10],
+          f[11],
+          f[12],
+          f[13],
+          f[14],
+          f[15],
+          f[16]
+      );
       if (kind == "P") begin
         file_plot_max = int'(f[0]);
       end else if (kind == "C") begin
@@ -225,9 +247,25 @@ module tb;
                              input logic [PLX_MIN_SWEEPS_W-1:0] min_sweeps);
     logic [63:0] got[NF];
     int base;
-    string names[NF] = '{"n", "sw", "swr", "swa", "rmin", "rmax", "first", "az_first", "last",
-                         "az_last", "peak", "peak_range", "peak_az", "time", "flags",
-                         "min_cells", "min_sweeps"};
+    string names[NF] = '{
+        "n",
+        "sw",
+        "swr",
+        "swa",
+        "rmin",
+        "rmax",
+        "first",
+        "az_first",
+        "last",
+        "az_last",
+        "peak",
+        "peak_range",
+        "peak_az",
+        "time",
+        "flags",
+        "min_cells",
+        "min_sweeps"
+    };
     got[0] = 64'(entry[PLX_ST_N_LSB+:PLX_CNT_W]);
     got[1] = 64'(entry[PLX_ST_SW_LSB+:PLX_SW_W]);
     got[2] = 64'(entry[PLX_ST_SWR_LSB+:PLX_SWR_W]);
@@ -251,8 +289,10 @@ module tb;
     end else begin
       for (int k = 0; k < NF; k++) begin
         if (got[k] !== expect_c[base+k]) begin
-          fail($sformatf("close %0d: %s is %h, expected %h", closes_checked, names[k], got[k],
-                 expect_c[base+k]));
+          fail(
+              $sformatf(
+              "close %0d: %s is %h, expected %h", closes_checked, names[k], got[k], expect_c[base+k]
+              ));
         end
       end
     end
@@ -332,10 +372,9 @@ module tb;
 
   initial begin : driver
     string path;
-    int item = 0;
-    int passes = 0;
-    int flushes = 0;
-    int bnd_left = 0;
+    static int item = 0;
+    static int passes = 0;
+    static int flushes = 0;
     if (!$value$plusargs("vectors=%s", path)) $fatal(1, "no +vectors");
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("stall=%d", stall_pct));
@@ -369,8 +408,18 @@ module tb;
         "B": begin
           // the run builder's view of the live boundaries
           if (!asc_bq_valid || asc_bq_pos != v(item, 0) || asc_bq_kind != v(item, 1)) begin
-            fail($sformatf("boundary queue head %0b %0d/%0d, expected %0d/%0d", asc_bq_valid, asc_bq_pos,
-                   asc_bq_kind, v(item, 0), v(item, 1)));
+            fail($sformatf(
+                 "boundary queue head %0b %0d/%0d, expected %0d/%0d",
+                 asc_bq_valid,
+                 asc_bq_pos,
+                 asc_bq_kind,
+                 v(
+                     item, 0
+                 ),
+                 v(
+                     item, 1
+                 )
+                 ));
           end
           run_bq_pop = 1'b1;
           @(negedge clk);
@@ -416,7 +465,7 @@ module tb;
     wait_count(passes_done, passes, "pass end");
     wait_count(flushes_done, flushes, "flush end");
     begin
-      int guard = 0;
+      static int guard = 0;
       while (cq_id.size() != 0 || fin_st_rd || fin_id_free) begin
         @(negedge clk);
         guard++;
