@@ -34,6 +34,7 @@ module pk_plx_asc #(
     in_flush,
     asc_flush_done,
     asc_pass_done,
+    asc_bq_loaded,
     asc_bq_valid,
     asc_bq_pos,
     asc_bq_kind,
@@ -98,6 +99,7 @@ module pk_plx_asc #(
   input wire in_flush;
   output reg asc_flush_done;
   output reg asc_pass_done;
+  output reg asc_bq_loaded;
   output wire asc_bq_valid;
   output wire [PLX_RNG_W-1:0] asc_bq_pos;
   output wire asc_bq_kind;
@@ -380,7 +382,18 @@ module pk_plx_asc #(
       .ram_rdata (asc_bq_cur_q ? bq_rdata1 : bq_rdata0)
   );
 
-  assign bq_settled  = asc_bq_valid || bq_done;
+  assign bq_settled = asc_bq_valid || bq_done;
+
+  // The bank is loaded before START is taken, so the head shows a cycle later.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      asc_bq_loaded <= 1'b0;
+    end else if (pass_start) begin
+      asc_bq_loaded <= 1'b0;
+    end else if (asc_busy_q && bq_settled) begin
+      asc_bq_loaded <= 1'b1;
+    end
+  end
 
   assign asc_bq_pos  = bq_head[PLX_RNG_W-1:0];
   assign asc_bq_kind = bq_head[PLX_RNG_W];

@@ -537,7 +537,7 @@ module pk_plx_asc_end #(
 
   // the merged plot extended by the runs
   assign ext_entry = {
-    o_flags | f_rflags_s6,
+    o_flags | f_rflags_s6 | (f_trunc_s6 ? flag_trunc : {PLX_PFLAGS_W{1'b0}}),
     f_vlevel_s6,
     f_valley_s6,
     q_higher ? sw_time : o_ptime,
@@ -558,7 +558,7 @@ module pk_plx_asc_end #(
 
   // the merged plot as it closes by an azimuth split
   assign split_entry = {
-    o_flags | flag_split,
+    o_flags | flag_split | (f_trunc_s6 ? flag_trunc : {PLX_PFLAGS_W{1'b0}}),
     f_entry_s6[PLX_ST_SWA_LSB+PLX_SWA_W+:PLX_ST_W-PLX_ST_SWA_LSB-PLX_SWA_W-PLX_PFLAGS_W],
     f_swa_s6,
     f_entry_s6[PLX_ST_SWA_LSB-1:0]
@@ -636,53 +636,51 @@ module pk_plx_asc_end #(
   end
 
   // ---------------------------------------------------------------------------
-  // New list and boundary keep
+  // New list and boundary groups
   // ---------------------------------------------------------------------------
-  // An entry is held until the next one shows whether the boundary above it
-  // has a plot on its other side.
+  // An entry is held until the next one shows whether the boundary group
+  // above it has a plot on its other side. A group keeps its lowest boundary.
   reg e_held_q;
   reg [HELD_W-1:0] e_held_entry_q;
-  reg e_pend_q;
-  reg [PLX_RNG_W-1:0] e_pend_pos_q;
-  reg e_pend_kind_q;
-  reg e_since_q;
+  reg e_grp_q;
+  reg e_grp_below_q;
+  reg [PLX_RNG_W-1:0] e_grp_pos_q;
+  reg e_grp_kind_q;
   wire keep;
-  wire since_now;
+  wire grp_open;
 
-  assign keep = emit && e_pend_q;
-  assign since_now = e_since_q || emit;
+  assign keep = emit && e_grp_q && e_grp_below_q;
+  assign grp_open = e_grp_q && !emit;
 
   assign list_wr = (emit || e_tail_q) && e_held_q;
   assign list_wr_data = {
-    keep ? e_pend_pos_q : {PLX_RNG_W{1'b0}}, keep ? e_pend_kind_q : 1'b0, keep, e_held_entry_q
+    keep ? e_grp_pos_q : {PLX_RNG_W{1'b0}}, keep ? e_grp_kind_q : 1'b0, keep, e_held_entry_q
   };
   assign bq_wr = keep && e_held_q;
-  assign bq_wr_data = {e_pend_kind_q, e_pend_pos_q};
+  assign bq_wr_data = {e_grp_kind_q, e_grp_pos_q};
   assign pass_done = e_tail_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       e_held_q      <= 1'b0;
-      e_pend_q      <= 1'b0;
-      e_pend_pos_q  <= {PLX_RNG_W{1'b0}};
-      e_pend_kind_q <= 1'b0;
-      e_since_q     <= 1'b0;
+      e_grp_q       <= 1'b0;
+      e_grp_below_q <= 1'b0;
+      e_grp_pos_q   <= {PLX_RNG_W{1'b0}};
+      e_grp_kind_q  <= 1'b0;
     end else if (pass_start || e_tail_q) begin
-      e_held_q  <= 1'b0;
-      e_pend_q  <= 1'b0;
-      e_since_q <= 1'b0;
+      e_held_q <= 1'b0;
+      e_grp_q  <= 1'b0;
     end else begin
       if (emit) begin
         e_held_q <= 1'b1;
       end
-      if (s6_bnd) begin
-        e_pend_q      <= since_now;
-        e_pend_pos_q  <= e_bpos_s6;
-        e_pend_kind_q <= e_bkind_s6;
-        e_since_q     <= 1'b0;
+      if (s6_bnd && !grp_open) begin
+        e_grp_q       <= 1'b1;
+        e_grp_below_q <= e_held_q || emit;
+        e_grp_pos_q   <= e_bpos_s6;
+        e_grp_kind_q  <= e_bkind_s6;
       end else if (emit) begin
-        e_pend_q  <= 1'b0;
-        e_since_q <= 1'b1;
+        e_grp_q <= 1'b0;
       end
     end
   end
