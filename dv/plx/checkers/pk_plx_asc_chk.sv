@@ -65,6 +65,11 @@ module pk_plx_asc_chk #(
   ))
   else $error("id return changed before it was taken");
 
+  a_bq_loaded :
+  assert property (pk_plx_asc.run_valid && (pk_plx_asc.run_kind == 2'd1) && pk_plx_asc.asc_run_ready
+                   |-> pk_plx_asc.asc_bq_loaded)
+  else $error("run taken before the boundary head was loaded");
+
   a_bq_pop :
   assert property (pk_plx_asc.run_bq_pop |-> pk_plx_asc.asc_bq_valid)
   else $error("boundary popped from an empty queue");

@@ -15,11 +15,17 @@ ASC_SRCS     := $(filter-out -%,$(shell grep -v '^//' $(ASC_F))) rtl/include/pk_
 ASC_GEN      := $(ASC_DIR)/gen_asc_vectors.py
 ASC_SMALL    := 8
 
-# scenes at PLOT_MAX 256 and at the smallest PLOT_MAX
-ASC_CASES    ?= sticky_cut cut_split cut_extent merge_late split_pair extended_targets \
-                azimuth_zero sector_reverse seq_wrap overflow_merged \
+# model scenes and random scenes, at PLOT_MAX 256 and at the smallest PLOT_MAX
+ASC_CASES    ?= plx_extended_targets plx_split_pair plx_sticky_cut plx_cut_split \
+                plx_cut_extent plx_merge_late plx_band plx_flush_full plx_azimuth_wrap \
+                plx_sector_reverse plx_overflow_merged plx_seq_wrap plx_malformed \
+                plx_record plx_record_stall plx_reset_midsweep plx_enable_midsweep \
+                plx_flush_midsweep plx_config_midsweep plx_gap_r_raise plx_extent_merge \
+                plx_cut_middle_close plx_cut_first_cell plx_cfar_reset plx_back_to_back \
+                plx_gap_r_limits plx_gap_az_limits plx_split_drop \
                 random_1 random_2 random_3 random_4 random_5 random_6 random_7 random_8
-ASC_CASES_S  ?= capacity random_21_8 random_22_8 random_23_8
+ASC_CASES_S  ?= plx_capacity plx_lost_rejected plx_id_churn plx_same_cycle \
+                plx_close_queue_full random_21_8 random_22_8 random_23_8
 ASC_SEEDS    ?= 1 2
 ASC_VFLAGS   ?=
 

@@ -46,6 +46,7 @@ module tb;
   logic in_flush = 1'b0;
   logic asc_flush_done;
   logic asc_pass_done;
+  logic asc_bq_loaded;
   logic asc_bq_valid;
   logic [PLX_RNG_W-1:0] asc_bq_pos;
   logic asc_bq_kind;
@@ -101,6 +102,7 @@ module tb;
       .in_flush         (in_flush),
       .asc_flush_done   (asc_flush_done),
       .asc_pass_done    (asc_pass_done),
+      .asc_bq_loaded    (asc_bq_loaded),
       .asc_bq_valid     (asc_bq_valid),
       .asc_bq_pos       (asc_bq_pos),
       .asc_bq_kind      (asc_bq_kind),
@@ -361,6 +363,18 @@ module tb;
     while ($urandom_range(99) < stall_pct) @(negedge clk);
   endtask
 
+  // the run builder takes no detection before the boundary head is loaded
+  task automatic wait_loaded();
+    int guard = 0;
+    #1;
+    while (!asc_bq_loaded) begin
+      @(negedge clk);
+      #1;
+      guard++;
+      if (guard > 100) $fatal(1, "boundary head not loaded after START");
+    end
+  endtask
+
   task automatic wait_count(ref int count, input int target, input string what);
     int guard = 0;
     while (count < target) begin
@@ -401,6 +415,7 @@ module tb;
           in_cfg_min_cells  = v(item, 8);
           in_cfg_min_sweeps = v(item, 9);
           send(2'd0);
+          wait_loaded();
           if (item + 1 < kinds.size() && kinds[item+1] != "B" && asc_bq_valid) begin
             fail($sformatf("boundary queue holds a boundary, none expected"));
           end
