@@ -126,7 +126,7 @@ module pk_plx_in_seq #(
   // ---------------------------------------------------------------------------
   reg [STATE_W-1:0] sq_state_q;
   reg sq_prev_done_q;  // the head's end of the previous sweep is handled
-  reg sq_fresh_q;  // next enabled sweep starts on an empty list
+  reg sq_fresh_q;  // next enabled sweep starts on an empty list, always set while disabled
   reg sq_first_q;  // no sweep started since reset
   reg sq_sweep_bad_q;  // sweep in progress is incomplete from its start
   reg [PLX_SEQ_W-1:0] sq_prev_seq_q;
@@ -249,7 +249,7 @@ module pk_plx_in_seq #(
       in_sw_seq         <= hd_seq;
       in_sw_az          <= hd_az;
       in_sw_time        <= hd_time;
-      in_sw_elapsed     <= (sq_fresh_q || enable_rise) ? ONE_SWEEP : hd_seq - sq_prev_seq_q;
+      in_sw_elapsed     <= sq_fresh_q ? ONE_SWEEP : hd_seq - sq_prev_seq_q;
       in_cfg_gap_r      <= csr_gap_r;
       in_cfg_gap_az     <= csr_gap_az;
       in_cfg_split_drop <= csr_split_drop;
