@@ -94,10 +94,11 @@ module tb;
   // ---------------------------------------------------------------------------
   // Case under construction
   // ---------------------------------------------------------------------------
-  int det_range[$];
-  int det_level[$];
-  int next_pos [$];
-  bit next_kind[$];
+  int det_range [$];
+  int det_level [$];
+  int det_weight[$];
+  int next_pos  [$];
+  bit next_kind [$];
 
   typedef struct {
     logic [1:0]  kind;
@@ -120,15 +121,17 @@ module tb;
   int seed = 1;
   int stall_pct = 30;
   string case_name = "";
+  string vector_path;
 
   // Levels are written in 1/8 units of log2 to keep the cases readable
   function automatic int eighths(int value);
     return value * 128;
   endfunction
 
-  task automatic add_det(int range, int level);
+  task automatic add_det(int range, int level, int weight = level - THR_4);
     det_range.push_back(range);
     det_level.push_back(level);
+    det_weight.push_back(weight);
   endtask
 
   task automatic add_boundary(int pos, bit kind);
@@ -149,8 +152,8 @@ module tb;
     for (int i = 0; i < det_range.size(); i++) begin
       if (det_range[i] >= lo && det_range[i] <= hi) begin
         item.cells += 1;
-        item.sw += 24'(det_level[i] - THR_4);
-        item.swr += 36'((det_level[i] - THR_4) * det_range[i]);
+        item.sw += 24'(det_weight[i]);
+        item.swr += 36'(det_weight[i] * det_range[i]);
         if (item.cells == 1 || det_level[i] > int'(item.peak)) begin
           item.peak = 16'(det_level[i]);
           item.peak_range = 12'(det_range[i]);
@@ -263,7 +266,7 @@ module tb;
   // Item driver
   // ---------------------------------------------------------------------------
   // Inputs change at the falling edge, so ready seen there decides the transfer
-  task automatic send(logic [1:0] kind, int range, int level, bit incomplete);
+  task automatic send(logic [1:0] kind, int range, int level, int weight, bit incomplete);
     @(negedge clk);
     in_valid = 1'b0;
     while ($urandom_range(
@@ -275,7 +278,7 @@ module tb;
     in_kind = kind;
     in_range = 12'(range);
     in_level = 16'(level);
-    in_weight = 16'(level - THR_4);
+    in_weight = 16'(weight);
     in_incomplete = incomplete;
     while (!run_in_ready) begin
       @(negedge clk);
@@ -289,11 +292,11 @@ module tb;
     in_cfg_gap_r = 2'(gap);
     in_cfg_split_drop = 16'(drop);
     in_cfg_ext_r = 8'(ext);
-    send(KIND_START, 0, 0, 1'b0);
+    send(KIND_START, 0, 0, 0, 1'b0);
     for (int i = 0; i < det_range.size(); i++) begin
-      send(KIND_BODY, det_range[i], det_level[i], 1'b0);
+      send(KIND_BODY, det_range[i], det_level[i], det_weight[i], 1'b0);
     end
-    send(KIND_END, 0, 0, incomplete);
+    send(KIND_END, 0, 0, 0, incomplete);
     @(negedge clk);
     in_valid = 1'b0;
     cycles   = 0;
@@ -308,6 +311,7 @@ module tb;
     end
     det_range.delete();
     det_level.delete();
+    det_weight.delete();
     next_pos.delete();
     next_kind.delete();
   endtask
@@ -422,6 +426,19 @@ module tb;
     run_sweep("two valleys", 0, 16'h0800, 64, 1'b0);
   endtask
 
+  // Equal lows keep the earlier candidate, so the cut falls after it
+  task automatic case_candidate_tie();
+    add_det(600, eighths(80));
+    add_det(601, eighths(40));
+    add_det(602, eighths(40));
+    add_det(603, eighths(64));
+    expect_mark(KIND_START, 1'b0);
+    expect_run(600, 601, CUT_NONE, CUT_VALLEY, 1'b1);
+    expect_run(602, 603, CUT_VALLEY, CUT_NONE, 1'b0);
+    expect_mark(KIND_END, 1'b0);
+    run_sweep("candidate tie", 0, 16'h0800, 64, 1'b0);
+  endtask
+
   // The cell after the valley confirms it at once
   task automatic case_quick_valley();
     add_det(300, eighths(80));
@@ -485,6 +502,83 @@ module tb;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Random cases with the model's runs
+  // ---------------------------------------------------------------------------
+  task automatic run_vectors(string path);
+    int fd;
+    int cases;
+    string line;
+    int gap;
+    int drop;
+    int ext;
+    int value[10];
+    item_t item;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      $fatal(1, "run: cannot open %s", path);
+    end
+    cases = 0;
+    while ($fgets(
+        line, fd
+    ) > 0) begin
+      case (line.substr(
+          0, 0
+      ))
+        "C": begin
+          void'($sscanf(line, "C %h %h %h", gap, drop, ext));
+          expect_mark(KIND_START, 1'b0);
+        end
+        "X": begin
+          void'($sscanf(line, "X %h %h", value[0], value[1]));
+          add_boundary(value[0], value[1][0]);
+        end
+        "D": begin
+          void'($sscanf(line, "D %h %h %h", value[0], value[1], value[2]));
+          add_det(value[0], value[1], value[2]);
+        end
+        "R": begin
+          void'($sscanf(
+              line,
+              "R %h %h %h %h %h %h %h %h %h %h",
+              value[0],
+              value[1],
+              value[2],
+              value[3],
+              item.swr,
+              value[5],
+              value[6],
+              value[7],
+              value[8],
+              value[9]
+          ));
+          item.kind = KIND_BODY;
+          item.lo = 12'(value[0]);
+          item.hi = 12'(value[1]);
+          item.cells = 8'(value[2]);
+          item.sw = 24'(value[3]);
+          item.peak = 16'(value[5]);
+          item.peak_range = 12'(value[6]);
+          item.cut_lo = 2'(value[7]);
+          item.cut_hi = 2'(value[8]);
+          item.new_cut = value[9][0];
+          item.incomplete = 1'b0;
+          expect_q.push_back(item);
+        end
+        "E": begin
+          expect_mark(KIND_END, 1'b0);
+          cases++;
+          run_sweep($sformatf("random case %0d", cases), gap, drop, ext, 1'b0);
+        end
+        default: $fatal(1, "run: unknown vector line %s", line);
+      endcase
+    end
+    $fclose(fd);
+    if (cases == 0) begin
+      $fatal(1, "run: no cases in %s", path);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
   initial begin
@@ -504,9 +598,13 @@ module tb;
     case_crossing();
     case_two_valleys();
     case_quick_valley();
+    case_candidate_tie();
     case_exact_drop();
     case_no_split();
     case_empty_and_edge();
+    if ($value$plusargs("vectors=%s", vector_path)) begin
+      run_vectors(vector_path);
+    end
 
     repeat (20) @(negedge clk);
     $display("run: seed %0d, %0d passed, %0d failed", seed, passed, failed);
