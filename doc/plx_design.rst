@@ -48,7 +48,7 @@ in the table below with their sizes at PLOT_MAX = 256.
 ===============  ==============  =====  ==========  =======================
 Array            Depth           Width  Owner       Access per cycle
 ===============  ==============  =====  ==========  =======================
-Input FIFO       PLX_IN_DEPTH    150    pk_plx_in   Write on the third beat
+Input FIFO       PLX_IN_DEPTH    144    pk_plx_in   Write on the third beat
                  (128)                              of a record, read in
                                                     other cycles
 List bank 0, 1   PLOT_MAX        69     pk_plx_asc  Old bank read, new bank
@@ -121,10 +121,12 @@ takes ``clk`` and the synchronized reset ``rst_sync_n``.
 The parser checks each record as it arrives and counts it, so the counts
 follow the port. It also finds the sweep boundaries and writes into the
 FIFO, with each record, whether it ends the sweep in progress without a
-summary, whether it starts a sweep, the elapsed sweeps d and the verdict of
-a sweep that it ends. The sequencer behind the FIFO issues START, DET and
-END items to ``pk_plx_run``. It issues a START only when no sweep is in
-progress, and a sweep is in progress from its START until
+summary and the verdicts of the sweeps that it ends. The sweep starts follow
+from the sequencer's own state, and the sequencer takes d as the difference
+of the sequence numbers of consecutive sweeps. A four-entry prefetch buffer
+behind the RAM lets the sequencer take one record per cycle. The sequencer
+issues START, DET and END items to ``pk_plx_run``, and a START only when no
+sweep is in progress. A sweep is in progress from its START until
 ``asc_pass_done``. Between sweeps it runs a flush when one is due
 (``in_flush``, then wait for ``asc_flush_done``), and it serves a due flush
 before a waiting START. While ``in_enabled`` is low, it issues no items and
@@ -204,7 +206,14 @@ A detection takes one cycle. The valley snapshot (cells, sums and r(v)) is
 loaded in the cycle the candidate changes, and a confirmed valley emits the
 snapshot as a RUN and keeps the difference as the current run in the same
 cycle. Boundaries below the current run's last range are popped first, one
-per cycle, before the detection is taken.
+per cycle, before the detection is taken. The items enter through a
+two-entry buffer, so ``run_in_ready`` depends on flops alone.
+
+``pk_plx_asc`` presents the head of the new read bank, or ``asc_bq_valid``
+low for an empty bank, from the third cycle after the cycle in which it
+accepts START, and after a pop it presents the next head, or
+``asc_bq_valid`` low, in the following cycle. The run builder takes no
+detection before that third cycle.
 
 4.4 pk_plx_asc
 --------------
