@@ -48,7 +48,7 @@ in the table below with their sizes at PLOT_MAX = 256.
 ===============  ==============  =====  ==========  =======================
 Array            Depth           Width  Owner       Access per cycle
 ===============  ==============  =====  ==========  =======================
-Input FIFO       PLX_IN_DEPTH    150    pk_plx_in   Write on the third beat
+Input FIFO       PLX_IN_DEPTH    144    pk_plx_in   Write on the third beat
                  (128)                              of a record, read in
                                                     other cycles
 List bank 0, 1   PLOT_MAX        69     pk_plx_asc  Old bank read, new bank
@@ -153,8 +153,9 @@ alone, from the open sweep's sequence number, and writes into the FIFO, with
 each record, whether it ends the open sweep without a summary, whether it
 opens a sweep, the elapsed sweeps d and the verdict of a sweep that it ends.
 A sweep that ends without its own summary is always incomplete, so the
-parser keeps no summary flags beyond the record in hand. The sequencer
-behind the FIFO issues START, DET and END items to ``pk_plx_run``. It issues
+parser keeps no summary flags beyond the record in hand. A four-entry prefetch buffer behind the RAM lets the sequencer take one
+record per cycle, and the sequencer takes d as the difference of the
+sequence numbers of consecutive sweeps. The sequencer behind the FIFO issues START, DET and END items to ``pk_plx_run``. It issues
 a START only when no sweep is in progress, and a sweep is in progress from
 its START until ``asc_pass_done``. This state drives STATUS.SWEEP and the
 flush order and never ends a sweep. Between sweeps it runs a flush when one
@@ -251,7 +252,14 @@ A detection takes one cycle. The valley snapshot (cells, sums and r(v)) is
 loaded in the cycle the candidate changes, and a confirmed valley emits the
 snapshot as a RUN and keeps the difference as the current run in the same
 cycle. Boundaries below the current run's last range are popped first, one
-per cycle, before the detection is taken.
+per cycle, before the detection is taken. The items enter through a
+two-entry buffer, so ``run_in_ready`` depends on flops alone.
+
+``pk_plx_asc`` presents the head of the new read bank, or ``asc_bq_valid``
+low for an empty bank, from the third cycle after the cycle in which it
+accepts START, and after a pop it presents the next head, or
+``asc_bq_valid`` low, in the following cycle. The run builder takes no
+detection before that third cycle.
 
 4.4 pk_plx_asc
 --------------
