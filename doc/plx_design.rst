@@ -321,6 +321,8 @@ csr_flush_req          1      out   FLUSH pending
 csr_gap_r .. csr_*     --     out   Configuration registers (4.2)
 in_enabled, in_sweep,  1      in    STATUS bits
 in_discard
+in_flush               1      in    Pulse, a flush started (STATUS.FLUSHING
+                                    until ``asc_flush_done``)
 asc_open               13     in    STATUS.OPEN
 in_rec_ok, in_rec_err  1      in    Counter and interrupt events
 in_sweep_end           1      in
