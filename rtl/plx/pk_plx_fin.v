@@ -323,6 +323,9 @@ module pk_plx_fin #(
   // ---------------------------------------------------------------------------
   // Qualified plots alternate between the lanes, and a lane stays busy until
   // the last beat of its record is accepted, so records leave in close order.
+  // Every taken plot is loaded into the next lane, and only the verdict
+  // decides whether the lane becomes busy, which keeps the qualification
+  // compare off the load enables.
   reg lane_out;
   reg [BEAT_W-1:0] out_beat;
   wire out_fire = m_axis_tvalid && m_axis_tready;
@@ -340,12 +343,12 @@ module pk_plx_fin #(
   genvar lane;
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
-      wire lane_fill = lane_load && (lane_next == lane);
+      wire lane_fill = head_take && (lane_next == lane);
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           lane_busy[lane] <= 1'b0;
-        end else if (lane_fill) begin
+        end else if (lane_fill && take_qualified) begin
           lane_busy[lane] <= 1'b1;
         end else if (out_end && (lane_out == lane)) begin
           lane_busy[lane] <= 1'b0;
