@@ -113,7 +113,7 @@ module pk_plx_fin #(
   output reg [PLX_AXIS_W-1:0] m_axis_tdata;
   output reg m_axis_tlast;
   output wire fin_reported;
-  output wire fin_rejected;
+  output reg fin_rejected;
 
   // ---------------------------------------------------------------------------
   // Close queue
@@ -136,7 +136,7 @@ module pk_plx_fin #(
   assign cq_wdata[CQ_ID_LSB+:PLX_ID_W] = asc_cq_id;
   assign cq_wdata[CQ_LOST_LSB+:PLX_LOST_W] = asc_cq_lost;
   assign cq_wdata[CQ_CELLS_LSB+:PLX_MIN_CELLS_W] = asc_cq_min_cells;
-  assign cq_wdata[CQ_SWEEPS_LSB+:PLX_MIN_SWEEPS_W] = asc_cq_min_sweeps;
+  assign cq_wdata[CQ_SWEEPS_LSB+:PLX_MIN_SWEEPS_W] = asc_cq_min_sweeps - 1'b1;
   assign cq_wdata[CQ_FLAGS_LSB+:PLX_PFLAGS_W] = asc_cq_flags;
 
   always @(posedge clk or negedge rst_n) begin
@@ -171,7 +171,7 @@ module pk_plx_fin #(
   reg [PLX_ID_W-1:0] head_id;
   reg [PLX_LOST_W-1:0] head_lost;
   reg [PLX_MIN_CELLS_W-1:0] head_min_cells;
-  reg [PLX_MIN_SWEEPS_W-1:0] head_min_sweeps;
+  reg [PLX_MIN_SWEEPS_W-1:0] head_span_min;
   reg [PLX_PFLAGS_W-1:0] head_flags;
   reg [SLOT_W-1:0] slot_count;
   reg [LANES-1:0] lane_busy;
@@ -211,17 +211,17 @@ module pk_plx_fin #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      head_id         <= {PLX_ID_W{1'b0}};
-      head_lost       <= {PLX_LOST_W{1'b0}};
-      head_min_cells  <= {PLX_MIN_CELLS_W{1'b0}};
-      head_min_sweeps <= {PLX_MIN_SWEEPS_W{1'b0}};
-      head_flags      <= {PLX_PFLAGS_W{1'b0}};
+      head_id        <= {PLX_ID_W{1'b0}};
+      head_lost      <= {PLX_LOST_W{1'b0}};
+      head_min_cells <= {PLX_MIN_CELLS_W{1'b0}};
+      head_span_min  <= {PLX_MIN_SWEEPS_W{1'b0}};
+      head_flags     <= {PLX_PFLAGS_W{1'b0}};
     end else if (head_state == HEAD_READ) begin
-      head_id         <= cq_rdata[CQ_ID_LSB+:PLX_ID_W];
-      head_lost       <= cq_rdata[CQ_LOST_LSB+:PLX_LOST_W];
-      head_min_cells  <= cq_rdata[CQ_CELLS_LSB+:PLX_MIN_CELLS_W];
-      head_min_sweeps <= cq_rdata[CQ_SWEEPS_LSB+:PLX_MIN_SWEEPS_W];
-      head_flags      <= cq_rdata[CQ_FLAGS_LSB+:PLX_PFLAGS_W];
+      head_id        <= cq_rdata[CQ_ID_LSB+:PLX_ID_W];
+      head_lost      <= cq_rdata[CQ_LOST_LSB+:PLX_LOST_W];
+      head_min_cells <= cq_rdata[CQ_CELLS_LSB+:PLX_MIN_CELLS_W];
+      head_span_min  <= cq_rdata[CQ_SWEEPS_LSB+:PLX_MIN_SWEEPS_W];
+      head_flags     <= cq_rdata[CQ_FLAGS_LSB+:PLX_PFLAGS_W];
     end
   end
 
@@ -258,13 +258,22 @@ module pk_plx_fin #(
   wire [PLX_CNT_W-1:0] st_cells = asc_st_rdata[ST_N_LSB+:PLX_CNT_W];
   wire [PLX_SEQ_W-1:0] st_first = asc_st_rdata[ST_FIRST_LSB+:PLX_SEQ_W];
   wire [PLX_SEQ_W-1:0] st_last = asc_st_rdata[ST_LAST_LSB+:PLX_SEQ_W];
-  wire [PLX_SEQ_W:0] st_spanned = {1'b0, st_last - st_first} + 1'b1;
+  wire [PLX_SEQ_W-1:0] st_span = st_last - st_first;
+  wire [PLX_SWEEPS_W-1:0] st_sweeps = st_span[PLX_SWEEPS_W-1:0] + 1'b1;
 
+  // The store data arrives late in the cycle from the store macro, so the
+  // queue holds MIN_SWEEPS - 1 and the sweep test needs no increment.
   wire take_qualified = (st_cells >= {{(PLX_CNT_W - PLX_MIN_CELLS_W) {1'b0}}, head_min_cells}) &&
-      (st_spanned >= {{(PLX_SEQ_W + 1 - PLX_MIN_SWEEPS_W) {1'b0}}, head_min_sweeps});
+      (st_span >= {{(PLX_SEQ_W - PLX_MIN_SWEEPS_W) {1'b0}}, head_span_min});
   wire lane_load = head_take && take_qualified;
 
-  assign fin_rejected = head_take && !take_qualified;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fin_rejected <= 1'b0;
+    end else begin
+      fin_rejected <= head_take && !take_qualified;
+    end
+  end
 
   // Drops before a rejected plot go to the next reported one
   reg  [PLX_LOST_W-1:0] lost_carry;
@@ -312,7 +321,7 @@ module pk_plx_fin #(
   };
   assign take_beat3 = {
     asc_st_rdata[ST_PEAK_AZ_LSB+:PLX_AZ_W],
-    st_spanned[PLX_SWEEPS_W-1:0],
+    st_sweeps,
     {(PLX_P3_SWEEPS_LSB - PLX_SW_W) {1'b0}},
     asc_st_rdata[ST_SW_LSB+:PLX_SW_W]
   };

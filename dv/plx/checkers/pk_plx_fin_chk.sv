@@ -112,7 +112,7 @@ module pk_plx_fin_chk #(
   else $error("plot taken with its lane busy");
 
   a_rejected_take :
-  assert property (fin_rejected |-> head_take)
+  assert property (fin_rejected |-> $past(head_take))
   else $error("plot rejected outside a take");
 
   // ---------------------------------------------------------------------------
