@@ -279,10 +279,12 @@ port, so a component with runs costs at most one stall cycle per write.
 
 The report unit pops the close queue, reads the plot's store entry, returns
 the id, qualifies the plot and, when it is reported, divides and packs the
-record. It holds at most PLX_FIN_HELD (2) qualified plots after the queue:
-one in the dividers and one whose beats are being sent. A queue entry is
-freed in the cycle its store entry arrives. The ports are listed in the table
-below.
+record. It holds at most PLX_FIN_HELD (2) qualified plots after the queue,
+one in each divider lane. A lane keeps its plot from the store read until the
+last beat of the record is accepted, so one lane can send while the other
+divides. A queue entry is freed in the cycle its store entry arrives, and a
+store read is requested only when the lane that will take the plot is free.
+The ports are listed in the table below.
 
 =====================  =====  ====  =========================================
 Port                   Width  Dir   Description
@@ -293,7 +295,8 @@ fin_st_*, asc_st_*     --     --    Store read port (4.4)
 fin_id_*               --     --    Id return with asc_id_ready (4.4)
 m_axis_*               --     --    Output stream of the top
 fin_reported           1      out   Pulse, last beat of a record accepted
-fin_rejected           1      out   Pulse, a plot failed qualification
+fin_rejected           1      out   Pulse, a plot failed qualification, one
+                                    cycle after its store entry arrived
 =====================  =====  ====  =========================================
 
 The two centroid divisions use two divider lanes. Each lane is a restoring
@@ -302,6 +305,10 @@ bits) and the magnitude of AO (20 bits) side by side in 10 cycles. Plots
 alternate between the lanes, so each lane takes one plot every 16 cycles and
 the pair keeps the PLX_SLOT rate. The dividend is 32 SWR + SW or
 32 abs(SWA) + SW and the divisor 2 SW, so no divide operator is needed.
+A negative SWA enters as its complement with a carry into the dividend sum.
+The last step selects AC among four sums formed beside it, one for each
+value of the last digit, and beat 0 is loaded a step before the end. A plot
+thus occupies its lane for 15 cycles with a sink that accepts every beat.
 
 4.6 pk_plx_csr
 --------------
