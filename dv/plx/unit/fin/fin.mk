@@ -33,7 +33,8 @@ $(FIN_BUILD)/obj_%/Vtb: $(FIN_SRCS) $(FIN_F)
 	    -f $(FIN_F) -o Vtb
 
 # -----------------------------------------------------------------------------
-# Random stalls on every port, then the rate with every port ready
+# Random stalls on every port, the rate with every port ready, and a reset
+# in mid-traffic followed by a push in the first cycle after it
 # -----------------------------------------------------------------------------
 test-plx-fin: $(FIN_BINS) $(FIN_VECS)
 	@set -e; for size in $(FIN_SIZES); do for seed in $(FIN_SEEDS); do \
@@ -44,4 +45,7 @@ test-plx-fin: $(FIN_BINS) $(FIN_VECS)
 	done; \
 	$(FIN_BUILD)/obj_$$size/Vtb +verilator+rand+reset+2 \
 	    +vectors=$(FIN_BUILD)/vectors_1.txt +mode=rate; \
+	$(FIN_BUILD)/obj_$$size/Vtb +verilator+seed+5 +verilator+rand+reset+2 \
+	    +vectors=$(FIN_BUILD)/vectors_2.txt +reset_at=500 \
+	    +after=$(FIN_BUILD)/vectors_3.txt +ready_pct=40; \
 	done

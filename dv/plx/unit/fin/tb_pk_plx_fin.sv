@@ -196,14 +196,16 @@ module tb #(
   // Close queue pushes
   // ---------------------------------------------------------------------------
   // A push into a full queue is a drop, so the plot is pushed again later.
+  // The task starts at a falling edge and drives its first push at once.
+  bit abort = 1'b0;
+
   task automatic push_all();
     int id;
     int gap;
     int index = 0;
-    while (index < plots) begin
-      @(negedge clk);
+    while (index < plots && !abort) begin
       asc_cq_push = 1'b0;
-      gap = rate_mode ? 0 : ($urandom_range(3) == 0 ? $urandom_range(20) : 0);
+      gap = (rate_mode || index == 0) ? 0 : ($urandom_range(3) == 0 ? $urandom_range(20) : 0);
       repeat (gap) @(negedge clk);
       if (fin_cq_full) begin
         if (!rate_mode && $urandom_range(99) < drop_pct) begin
@@ -211,24 +213,23 @@ module tb #(
           asc_cq_id   = PLX_ID_W'($urandom);
           asc_cq_lost = PLX_LOST_W'($urandom);
         end
-        continue;
+      end else if (free_ids.size() != 0) begin
+        id = free_ids.pop_front();
+        if (id_used[id]) fail($sformatf("id %0d allocated twice", id));
+        id_used[id]       = 1'b1;
+        store[id]         = vec_store[index];
+        pushed_id[index]  = id;
+        asc_cq_push       = 1'b1;
+        asc_cq_id         = PLX_ID_W'(id);
+        asc_cq_lost       = vec_lost[index];
+        asc_cq_min_cells  = vec_min_cells[index];
+        asc_cq_min_sweeps = vec_min_sweeps[index];
+        asc_cq_flags      = vec_flags[index];
+        pushed++;
+        index++;
       end
-      if (free_ids.size() == 0) continue;
-      id = free_ids.pop_front();
-      if (id_used[id]) fail($sformatf("id %0d allocated twice", id));
-      id_used[id]       = 1'b1;
-      store[id]         = vec_store[index];
-      pushed_id[index]  = id;
-      asc_cq_push       = 1'b1;
-      asc_cq_id         = PLX_ID_W'(id);
-      asc_cq_lost       = vec_lost[index];
-      asc_cq_min_cells  = vec_min_cells[index];
-      asc_cq_min_sweeps = vec_min_sweeps[index];
-      asc_cq_flags      = vec_flags[index];
-      pushed++;
-      index++;
+      @(negedge clk);
     end
-    @(negedge clk);
     asc_cq_push = 1'b0;
   endtask
 
@@ -291,9 +292,28 @@ module tb #(
   // ---------------------------------------------------------------------------
   // Test
   // ---------------------------------------------------------------------------
+  // Bookkeeping of a new run after a reset
+  task automatic clear_books();
+    free_ids.delete();
+    for (int id = 0; id < IDS; id++) begin
+      free_ids.push_back(id);
+      id_used[id] = 1'b0;
+    end
+    pushed        = 0;
+    taken         = 0;
+    returned      = 0;
+    received      = 0;
+    beat          = 0;
+    rejected_seen = 0;
+    reported_seen = 0;
+    last_grant    = -1;
+  endtask
+
   string  path;
   string  mode;
   longint idle;
+  int     reset_at = 0;
+  int     first_received = 0;
 
   initial begin
     if (!$value$plusargs("vectors=%s", path)) $fatal(1, "no +vectors given");
@@ -305,6 +325,30 @@ module tb #(
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
     repeat (2) @(negedge clk);
+
+    // Reset in mid-traffic, then a second file from the first cycle after it
+    if ($value$plusargs("reset_at=%d", reset_at) && $value$plusargs("after=%s", path)) begin
+      fork
+        push_all();
+        begin
+          repeat (reset_at) @(posedge clk);
+          abort = 1'b1;
+        end
+      join
+      @(negedge clk);
+      asc_cq_push = 1'b0;
+      rst_n = 1'b0;
+      first_received = received;
+      repeat (3) begin
+        @(negedge clk);
+        if (m_axis_tvalid || fin_id_free || fin_st_rd || fin_cq_full)
+          fail("report path active in reset");
+      end
+      load_vectors(path);
+      clear_books();
+      abort = 1'b0;
+      rst_n = 1'b1;
+    end
 
     push_all();
 
@@ -326,8 +370,9 @@ module tb #(
     if (rate_mode && slow_grants != 0)
       fail($sformatf("%0d plots taken later than PLX_SLOT cycles after the previous", slow_grants));
 
-    $display("fin: PLOT_MAX %0d, %s mode, %0d plots, %0d records, %0d rejected, %0d cycles: %s",
+    $display("fin: PLOT_MAX %0d, %s mode, %0d plots, %0d records, %0d rejected, %0d cycles%s: %s",
              PLOT_MAX, rate_mode ? "rate" : "random", plots, received, rejected_seen, cycle,
+             reset_at > 0 ? $sformatf(", %0d records before a reset", first_received) : "",
              errors == 0 ? "PASS" : "FAIL");
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $finish;
