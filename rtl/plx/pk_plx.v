@@ -114,6 +114,10 @@ module pk_plx #(
   wire [        PLX_RNG_W-1:0] asc_bq_pos;
   wire                         asc_bq_kind;
   wire                         run_bq_pop;
+  // boundary head loaded, read only by the bound checkers
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                         asc_bq_loaded;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ---------------------------------------------------------------------------
   // Association to report path
@@ -262,6 +266,7 @@ module pk_plx #(
       .asc_bq_valid     (asc_bq_valid),
       .asc_bq_pos       (asc_bq_pos),
       .asc_bq_kind      (asc_bq_kind),
+      .asc_bq_loaded    (asc_bq_loaded),
       .run_bq_pop       (run_bq_pop),
       .asc_cq_push      (asc_cq_push),
       .fin_cq_full      (fin_cq_full),
