@@ -18,6 +18,7 @@ include dv/unit/log2/log2.mk
 -include dv/unit/rank/rank.mk
 include dv/unit/cen/cen.mk
 include dv/tb/tb.mk
+include dv/plx/plx.mk
 include dv/coverage/coverage.mk
 -include dv/formal/formal.mk
 include dv/stats/stats.mk

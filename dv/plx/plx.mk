@@ -1,0 +1,154 @@
+# =============================================================================
+# plx.mk : plot extractor testbench targets
+# =============================================================================
+# Every run goes through dv/tb/run_case.sh, which passes it only on exit
+# status 0 and a final "TB PASS" line. The simulator runs come from sim_run
+# and sim_run_random in the tools include.
+
+BUILD_DIR      ?= build
+PYTHON         ?= python3
+VERILATOR      ?= verilator
+PLX_VERILATOR  ?= $(VERILATOR) --binary --timing --assert --build-jobs 2
+PLX_VLT_WAIVE  := -Wno-TICKCOUNT -Wno-WIDTHEXPAND
+
+PLX_RTL_F      ?= rtl/plx/pk_plx.f
+CFAR_RTL_F     ?= rtl/pk_cfar.f
+PLX_TB_DIR     := dv/plx/tb
+PLX_RUN        := dv/tb/run_case.sh
+PLX_GEN        ?= dv/model/gen_plx_case.py
+CFAR_GEN       ?= dv/model/gen_case.py
+PLX_OUT        := $(BUILD_DIR)/plx
+PLX_CASE_DIR   := $(PLX_OUT)/cases
+PLX_CHAIN_DIR  := $(PLX_OUT)/chain_cases
+PLX_LOG_DIR    := $(PLX_OUT)/logs
+# extra sources or include folders for every build
+PLX_EXTRA      ?=
+
+# -----------------------------------------------------------------------------
+# Selection
+# -----------------------------------------------------------------------------
+PLX_SIMS         ?= verilator sim
+PLX_SEED         ?= 1
+PLX_JOBS         ?= 2
+PLX_CASES        ?= $(shell $(PYTHON) $(PLX_GEN) list)
+PLX_RESET_CASES  ?= sticky_cut extended_targets
+PLX_RANDOM_CASES ?= sticky_cut merge_late
+PLX_CHAIN_CASES  ?= smoke_ca full_scenario
+
+PLX_SOURCES := $(wildcard $(PLX_TB_DIR)/*.sv $(PLX_TB_DIR)/*.f dv/plx/checkers/*.sv \
+               rtl/plx/*.v rtl/plx/*/*.v rtl/common/*.v rtl/include/*.vh) $(wildcard $(PLX_RTL_F))
+PLX_CHAIN_SOURCES := $(PLX_SOURCES) $(wildcard rtl/*.v rtl/*/*.v dv/checkers/*.sv) $(CFAR_RTL_F)
+PLX_MODEL   := $(wildcard dv/model/*.py dv/model/plxmodel/*.py dv/model/pkmodel/*.py)
+
+.PHONY: test-plx test-plx-case plx-one plx-cases plx-build
+
+# -----------------------------------------------------------------------------
+# Builds and cases
+# -----------------------------------------------------------------------------
+# One Verilator binary per PLOT_MAX.
+$(PLX_OUT)/vl_p%/Vtb_plx: $(PLX_SOURCES)
+	@mkdir -p $(PLX_OUT)
+	$(PLX_VERILATOR) $(PLX_VLT_WAIVE) -Mdir $(PLX_OUT)/vl_p$* $(PLX_EXTRA) -f $(PLX_RTL_F) \
+	    -f $(PLX_TB_DIR)/tb_plx.f --top-module tb_plx -GPLOT_MAX=$* --x-assign unique \
+	    --x-initial unique -o Vtb_plx >$(PLX_OUT)/vl_p$*.log 2>&1 \
+	    || { tail -n 20 $(PLX_OUT)/vl_p$*.log; exit 1; }
+
+$(PLX_OUT)/vl_chain/Vtb_chain: $(PLX_CHAIN_SOURCES)
+	@mkdir -p $(PLX_OUT)
+	$(PLX_VERILATOR) $(PLX_VLT_WAIVE) -Mdir $(PLX_OUT)/vl_chain $(PLX_EXTRA) -f $(CFAR_RTL_F) \
+	    -f $(PLX_RTL_F) -f $(PLX_TB_DIR)/tb_chain.f --top-module tb_chain --x-assign unique \
+	    --x-initial unique -o Vtb_chain >$(PLX_OUT)/vl_chain.log 2>&1 \
+	    || { tail -n 20 $(PLX_OUT)/vl_chain.log; exit 1; }
+
+$(PLX_CASE_DIR)/%.stamp: $(PLX_MODEL)
+	rm -rf $(PLX_CASE_DIR)/$* && mkdir -p $(PLX_CASE_DIR)
+	$(PYTHON) $(PLX_GEN) $* $(PLX_CASE_DIR)/$*
+	touch $@
+
+$(PLX_CHAIN_DIR)/%.stamp: $(PLX_MODEL)
+	rm -rf $(PLX_CHAIN_DIR)/$* && mkdir -p $(PLX_CHAIN_DIR)
+	$(PYTHON) $(CFAR_GEN) $* $(PLX_CHAIN_DIR)/$* --seed $(PLX_SEED)
+	touch $@
+
+plx-cases: $(foreach c,$(sort $(PLX_CASES) $(PLX_RESET_CASES) $(PLX_RANDOM_CASES)),$(PLX_CASE_DIR)/$(c).stamp) \
+           $(foreach c,$(PLX_CHAIN_CASES),$(PLX_CHAIN_DIR)/$(c).stamp)
+
+# Binaries for every PLOT_MAX that the cases ask for, and the chain.
+plx-build: plx-cases
+	@sizes=$$(awk '$$1 == "plot_max" { print $$2 }' \
+	    $(foreach c,$(sort $(PLX_CASES) $(PLX_RESET_CASES) $(PLX_RANDOM_CASES)),$(PLX_CASE_DIR)/$(c)/params.txt) /dev/null \
+	    | sort -u); \
+	$(MAKE) -f $(firstword $(MAKEFILE_LIST)) --no-print-directory -j $(PLX_JOBS) \
+	    $$(for p in $$sizes; do echo $(PLX_OUT)/vl_p$$p/Vtb_plx; done) \
+	    $(if $(PLX_CHAIN_CASES),$(PLX_OUT)/vl_chain/Vtb_chain)
+
+# -----------------------------------------------------------------------------
+# One run
+# -----------------------------------------------------------------------------
+# make plx-one PLX_SIM=verilator|sim PLX_TEST=case|reset|chain PLX_CASE=name
+#              [PLX_INIT=_random]
+# PLX_INIT=_random starts pk_plx from a random two-state value.
+PLX_SIM  ?= verilator
+PLX_TEST ?= case
+PLX_INIT ?=
+
+plx_dir    = $(if $(filter chain,$(PLX_TEST)),$(PLX_CHAIN_DIR),$(PLX_CASE_DIR))/$(PLX_CASE)
+plx_top    = $(if $(filter chain,$(PLX_TEST)),tb_chain,tb_plx)
+plx_list   = $(if $(filter chain,$(PLX_TEST)),-f $(CFAR_RTL_F) -f $(PLX_RTL_F) -f $(PLX_TB_DIR)/tb_chain.f,-f $(PLX_RTL_F) -f $(PLX_TB_DIR)/tb_plx.f)
+plx_binary = $(if $(filter chain,$(PLX_TEST)),$(PLX_OUT)/vl_chain/Vtb_chain,$(PLX_OUT)/vl_p$$size/Vtb_plx)
+
+plx-one:
+	@dir=$(plx_dir); \
+	size=$$(awk '$$1 == "plot_max" { print $$2 }' $$dir/params.txt 2>/dev/null); \
+	size=$${size:-256}; \
+	log=$(PLX_LOG_DIR)/$(PLX_SIM)$(PLX_INIT)_$(PLX_TEST)_$(PLX_CASE).log; \
+	plus="+case=$$dir +seed=$(PLX_SEED) +test=$(PLX_TEST)"; \
+	if [ "$(PLX_SIM)" = verilator ]; then \
+	    out=$$($(PLX_RUN) $$log $(plx_binary) $$plus +verilator+seed+$(PLX_SEED) \
+	        +verilator+error+limit+20 $(if $(PLX_INIT),+verilator+rand+reset+2) 2>&1); \
+	else \
+	    out=$$($(PLX_RUN) $$log $(call $(if $(PLX_INIT),sim_run_random,sim_run),$(PLX_EXTRA) \
+	        $(plx_list) -GPLOT_MAX=$$size,$(plx_top),$(PLX_SEED),$$plus,pk_plx) 2>&1); \
+	fi; \
+	status=$$?; \
+	printf '%-4s %-20s %-6s %-18s %s\n' $$([ $$status -eq 0 ] && echo PASS || echo FAIL) \
+	    "$(PLX_SIM)$(PLX_INIT)" $(PLX_TEST) $(PLX_CASE) "$$(echo "$$out" | head -n 1)"; \
+	[ $$status -eq 0 ] || echo "$$out" | tail -n +2 | sed 's/^/    /'; \
+	exit $$status
+
+# -----------------------------------------------------------------------------
+# Every case, reset in mid-traffic, random initial state and the chain
+# -----------------------------------------------------------------------------
+plx_check_sim = $(if $(filter sim,$(PLX_SIMS)),$(if $(sim_run),,$(error sim_run is not defined, include the tools make file)))
+
+test-plx: plx-build
+	$(plx_check_sim)
+	@mkdir -p $(PLX_LOG_DIR); \
+	runs=$(PLX_OUT)/runs.txt; results=$(PLX_OUT)/results.txt; \
+	: >$$runs; \
+	for s in $(PLX_SIMS); do \
+	    for c in $(PLX_CASES); do echo "PLX_SIM=$$s PLX_TEST=case PLX_CASE=$$c PLX_INIT=" >>$$runs; done; \
+	    for c in $(PLX_RESET_CASES); do echo "PLX_SIM=$$s PLX_TEST=reset PLX_CASE=$$c PLX_INIT=" >>$$runs; done; \
+	    for c in $(PLX_RANDOM_CASES); do echo "PLX_SIM=$$s PLX_TEST=case PLX_CASE=$$c PLX_INIT=_random" >>$$runs; done; \
+	    for c in $(PLX_CHAIN_CASES); do echo "PLX_SIM=$$s PLX_TEST=chain PLX_CASE=$$c PLX_INIT=" >>$$runs; done; \
+	done; \
+	xargs -P $(PLX_JOBS) -L 1 $(MAKE) -f $(firstword $(MAKEFILE_LIST)) --no-print-directory -s plx-one \
+	    <$$runs >$$results 2>&1; \
+	cat $$results; \
+	total=$$(wc -l <$$runs); passed=$$(grep -c '^PASS ' $$results); \
+	echo "test-plx: $$passed of $$total runs passed"; \
+	[ $$passed -eq $$total ]
+
+# make test-plx-case CASE=name [TEST=case|reset|chain] [PLX_INIT=_random] [PLX_SIMS=sim]
+test-plx-case:
+	$(plx_check_sim)
+	@$(if $(CASE),,echo "test-plx-case: give CASE=name"; exit 1;) \
+	$(MAKE) -f $(firstword $(MAKEFILE_LIST)) --no-print-directory \
+	    $(if $(filter chain,$(TEST)),PLX_CHAIN_CASES=$(CASE) PLX_CASES= PLX_RESET_CASES= PLX_RANDOM_CASES=,PLX_CASES=$(CASE) PLX_RESET_CASES= PLX_RANDOM_CASES= PLX_CHAIN_CASES=) \
+	    plx-build || exit 1; \
+	failed=0; \
+	for s in $(PLX_SIMS); do \
+	    $(MAKE) -f $(firstword $(MAKEFILE_LIST)) --no-print-directory -s plx-one PLX_SIM=$$s \
+	        PLX_TEST=$(or $(TEST),case) PLX_CASE=$(CASE) || failed=1; \
+	done; \
+	[ $$failed -eq 0 ]

@@ -1,0 +1,813 @@
+// =============================================================================
+// tb_plx.sv : pk_plx testbench driven from a case folder
+// =============================================================================
+
+module tb_plx;
+
+  import tb_plx_pkg::*;
+
+  parameter int PLOT_MAX = 256;
+
+  localparam int HALF_PERIOD  = 5;
+  localparam int RESET_CYCLES = 16;
+  localparam int READY_LAG    = 2;     // cycles from rst_n rising to pready and s_axis_tready
+  localparam int QUIET_CYCLES = 400;
+  localparam int POLL_LIMIT   = 200000;
+
+  // ===========================================================================
+  // Clock and reset
+  // ===========================================================================
+  logic   clk;
+  logic   rst_n;
+  longint cycle;
+  int     run_cycle;
+  int     base_cycle;
+
+  initial begin
+    clk = 1'b0;
+    forever #HALF_PERIOD clk = ~clk;
+  end
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // The count reads n in the half cycle before the edge of cycle n, where
+  // cycle 0 is the first edge that samples rst_n high.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) run_cycle <= 0;
+    else run_cycle <= run_cycle + 1;
+  end
+
+  // ===========================================================================
+  // DUT
+  // ===========================================================================
+  logic        s_axis_tvalid;
+  logic        s_axis_tready;
+  logic [63:0] s_axis_tdata;
+  logic        s_axis_tlast;
+  logic        psel;
+  logic        penable;
+  logic        pwrite;
+  logic [11:0] paddr;
+  logic [31:0] pwdata;
+  logic [ 3:0] pstrb;
+  logic [ 2:0] pprot;
+  logic [31:0] prdata;
+  logic        pready;
+  logic        pslverr;
+  logic        m_axis_tvalid;
+  logic        m_axis_tready;
+  logic [63:0] m_axis_tdata;
+  logic        m_axis_tlast;
+  logic        irq;
+
+  // A netlist has no parameters, so the gate-level build takes the default.
+`ifdef PK_GATE
+  pk_plx dut (
+`else
+  pk_plx #(
+      .PLOT_MAX(PLOT_MAX)
+  ) dut (
+`endif
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_axis_tvalid(s_axis_tvalid),
+      .s_axis_tready(s_axis_tready),
+      .s_axis_tdata (s_axis_tdata),
+      .s_axis_tlast (s_axis_tlast),
+      .psel         (psel),
+      .penable      (penable),
+      .pwrite       (pwrite),
+      .paddr        (paddr),
+      .pwdata       (pwdata),
+      .pstrb        (pstrb),
+      .pprot        (pprot),
+      .prdata       (prdata),
+      .pready       (pready),
+      .pslverr      (pslverr),
+      .m_axis_tvalid(m_axis_tvalid),
+      .m_axis_tready(m_axis_tready),
+      .m_axis_tdata (m_axis_tdata),
+      .m_axis_tlast (m_axis_tlast),
+      .irq          (irq)
+  );
+
+  assign pprot = 3'b000;
+
+  // ===========================================================================
+  // Case data and settings
+  // ===========================================================================
+  string       test_name;
+  string       case_dir;
+  int          seed;
+  longint      max_cycles;
+  int          max_errors;
+  int          reset_at;
+
+  in_beat_t    in_q[$];
+  apb_cmd_t    apb_q[$];
+  logic [63:0] exp_beats[$];
+  int          exp_lines[$];
+  int          exp_records;
+
+  int          case_seed;
+  int          case_plot_max;
+  int          ready_pct;
+  int          stall_from;
+  int          stall_until;
+  int          tready_may_fall;
+  int          watchdog;
+
+  // ===========================================================================
+  // Run state
+  // ===========================================================================
+  bit          active;
+  bit          hung;
+  bit          input_done;
+  bit          apb_done;
+  bit          input_timed;
+  bit          apb_timed;
+  bit          replay;
+  int          errors;
+  string       first_error;
+
+  int          in_pos;
+  int          beats_accepted;
+  int          records_accepted;
+  int          record_beat;
+  int          apb_pos;
+  int          apb_line;
+  int          accesses_done;
+  int          out_records;
+  int          out_count;
+  logic [63:0] out_beats      [REC_BEATS];
+  bit          out_lasts      [REC_BEATS];
+  int          tready_low;
+  bit          tready_seen;
+  longint      last_progress;
+  logic [63:0] rng_state;
+
+  // ===========================================================================
+  // Reporting
+  // ===========================================================================
+  function automatic string where_text();
+    return $sformatf("[cycle %0d, run cycle %0d, rec_in line %0d, apb line %0d]", cycle,
+                     run_cycle - base_cycle, in_pos < in_q.size() ? in_q[in_pos].line : -1, apb_line);
+  endfunction
+
+  function automatic void fail(input string msg);
+    errors++;
+    if (first_error == "") first_error = msg;
+    $error("%s", msg);
+    if (errors >= max_errors) begin
+      $display("TB FAIL test=%s case=%s seed=%0d stopped after %0d errors, first: %s", test_name,
+               base_name(case_dir), seed, errors, first_error);
+      $fatal(1, "too many errors");
+    end
+  endfunction
+
+  function automatic void setup_fail(input string msg);
+    $display("TB FAIL test=%s case=%s %s", test_name, base_name(case_dir), msg);
+    $fatal(1, "%s", msg);
+  endfunction
+
+  // ===========================================================================
+  // Case files
+  // ===========================================================================
+  function automatic bit blank(input string line);
+    return line.len() == 0 || line.getc(0) == "#" || line.getc(0) == "\n";
+  endfunction
+
+  task automatic load_params();
+    int    fd;
+    string line;
+    string key;
+    int    value;
+    case_seed       = 1;
+    case_plot_max   = -1;
+    ready_pct       = 100;
+    stall_from      = -1;
+    stall_until     = -1;
+    tready_may_fall = 0;
+    watchdog        = 20000;
+    fd = $fopen({case_dir, "/params.txt"}, "r");
+    if (fd == 0) setup_fail($sformatf("cannot open %s/params.txt", case_dir));
+    while ($fgets(line, fd) > 0) begin
+      if (blank(line)) continue;
+      if ($sscanf(line, "%s %d", key, value) != 2) setup_fail($sformatf("params.txt unreadable: %s", line));
+      case (key)
+        "seed":             case_seed = value;
+        "plot_max":         case_plot_max = value;
+        "sink_ready_pct":   ready_pct = value;
+        "sink_stall_from":  stall_from = value;
+        "sink_stall_until": stall_until = value;
+        "tready_may_fall":  tready_may_fall = value;
+        "watchdog":         watchdog = value;
+        default:            ;
+      endcase
+    end
+    $fclose(fd);
+    if (case_plot_max != PLOT_MAX)
+      setup_fail($sformatf("case needs PLOT_MAX %0d, testbench built for %0d", case_plot_max, PLOT_MAX));
+  endtask
+
+  task automatic load_input();
+    int       fd;
+    int       line_no;
+    int       hold;
+    string    line;
+    in_beat_t b;
+    int       last;
+    fd = $fopen({case_dir, "/rec_in.txt"}, "r");
+    if (fd == 0) setup_fail($sformatf("cannot open %s/rec_in.txt", case_dir));
+    line_no = 0;
+    hold = -1;
+    while ($fgets(line, fd) > 0) begin
+      line_no++;
+      if (blank(line)) continue;
+      if (line.getc(0) == "@") begin
+        if ($sscanf(line, "@ %d", hold) != 1) setup_fail($sformatf("rec_in.txt line %0d unreadable: %s", line_no, line));
+        continue;
+      end
+      if ($sscanf(line, "%h %d", b.data, last) != 2 || last < 0 || last > 1)
+        setup_fail($sformatf("rec_in.txt line %0d unreadable: %s", line_no, line));
+      b.last = last[0];
+      b.hold = hold;
+      b.line = line_no;
+      hold = -1;
+      in_q.push_back(b);
+    end
+    $fclose(fd);
+  endtask
+
+  // $sscanf in Verilator gives -1 once the line runs out, so optional
+  // fields are found by counting words first.
+  function automatic int word_count(input string line);
+    int  count;
+    bit  in_word;
+    byte ch;
+    count = 0;
+    in_word = 0;
+    for (int i = 0; i < line.len(); i++) begin
+      ch = line.getc(i);
+      if (ch == " " || ch == "\t" || ch == "\n" || ch == "\r") in_word = 0;
+      else if (!in_word) begin
+        in_word = 1;
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  function automatic anchor_e parse_anchor(input string text, output int at, input int line_no);
+    at = 0;
+    if (text == "end") return ANCHOR_END;
+    if (text.len() > 1 && (text.getc(0) == "r" || text.getc(0) == "c")) begin
+      at = text.substr(1, text.len() - 1).atoi();
+      return text.getc(0) == "r" ? ANCHOR_RECORDS : ANCHOR_CYCLE;
+    end
+    setup_fail($sformatf("apb.txt line %0d: unknown anchor %s", line_no, text));
+    return ANCHOR_END;
+  endfunction
+
+  task automatic load_apb();
+    int       fd;
+    int       line_no;
+    int       fields;
+    int       err;
+    string    line;
+    string    kind;
+    string    anchor;
+    apb_cmd_t c;
+    fd = $fopen({case_dir, "/apb.txt"}, "r");
+    if (fd == 0) setup_fail($sformatf("cannot open %s/apb.txt", case_dir));
+    line_no = 0;
+    while ($fgets(line, fd) > 0) begin
+      line_no++;
+      if (blank(line)) continue;
+      c = '{write: 0, anchor: ANCHOR_END, at: 0, addr: '0, data: '0, mask: '1, err: 0, line: line_no};
+      err = 0;
+      fields = word_count(line);
+      kind = "?";
+      if (fields == 5) void'($sscanf(line, "%s %s %h %h %h", kind, anchor, c.addr, c.data, c.mask));
+      else if (fields == 6) void'($sscanf(line, "%s %s %h %h %h %d", kind, anchor, c.addr, c.data, c.mask, err));
+      if (kind == "W" && fields == 5) begin
+        c.write = 1;
+        err = int'(c.mask);
+        c.mask = '1;
+      end else if (kind != "R") begin
+        setup_fail($sformatf("apb.txt line %0d unreadable: %s", line_no, line));
+      end
+      if (err < 0 || err > 1) setup_fail($sformatf("apb.txt line %0d: pslverr %0d", line_no, err));
+      c.err = err[0];
+      c.anchor = parse_anchor(anchor, c.at, line_no);
+      apb_q.push_back(c);
+    end
+    $fclose(fd);
+  endtask
+
+  task automatic load_expected();
+    int          fd;
+    int          line_no;
+    int          last;
+    string       line;
+    logic [63:0] data;
+    fd = $fopen({case_dir, "/plot_exp.txt"}, "r");
+    if (fd == 0) setup_fail($sformatf("cannot open %s/plot_exp.txt", case_dir));
+    line_no = 0;
+    while ($fgets(line, fd) > 0) begin
+      line_no++;
+      if (blank(line)) continue;
+      if ($sscanf(line, "%h %d", data, last) != 2)
+        setup_fail($sformatf("plot_exp.txt line %0d unreadable: %s", line_no, line));
+      if (last != (exp_beats.size() % REC_BEATS == REC_BEATS - 1))
+        setup_fail($sformatf("plot_exp.txt line %0d: tlast %0d off the record framing", line_no, last));
+      exp_beats.push_back(data);
+      exp_lines.push_back(line_no);
+    end
+    $fclose(fd);
+    if (exp_beats.size() % REC_BEATS != 0)
+      setup_fail($sformatf("plot_exp.txt holds %0d beats, not whole records", exp_beats.size()));
+    exp_records = exp_beats.size() / REC_BEATS;
+  endtask
+
+  // ===========================================================================
+  // Port idling and run state
+  // ===========================================================================
+  task automatic idle_ports();
+    s_axis_tvalid = 1'b0;
+    s_axis_tdata  = '0;
+    s_axis_tlast  = 1'b0;
+    psel          = 1'b0;
+    penable       = 1'b0;
+    pwrite        = 1'b0;
+    paddr         = '0;
+    pwdata        = '0;
+    pstrb         = '0;
+  endtask
+
+  task automatic clear_run_state();
+    input_done       = 0;
+    apb_done         = 0;
+    input_timed      = 0;
+    apb_timed        = 0;
+    hung             = 0;
+    in_pos           = 0;
+    beats_accepted   = 0;
+    records_accepted = 0;
+    record_beat      = 0;
+    apb_pos          = 0;
+    apb_line         = 0;
+    accesses_done    = 0;
+    out_records      = 0;
+    out_count        = 0;
+    base_cycle       = run_cycle;
+    last_progress    = cycle;
+  endtask
+
+  // ===========================================================================
+  // Input driver
+  // ===========================================================================
+  // Drivers assign with blocking statements on the falling edge, and the
+  // monitors sample on the rising edge.
+  function automatic bit anchor_holds(input int record);
+    for (int i = apb_pos; i < apb_q.size(); i++)
+      if (apb_q[i].anchor == ANCHOR_RECORDS && apb_q[i].at <= record) return 1;
+    return 0;
+  endfunction
+
+  task automatic drive_input();
+    in_beat_t b;
+    bit       record_start;
+    record_start = 1;
+    @(negedge clk);
+    for (int i = 0; i < in_q.size(); i++) begin
+      b = in_q[i];
+      in_pos = i;
+      if (record_start) begin
+        while (b.hold >= 0 && run_cycle - base_cycle < b.hold) begin
+          s_axis_tvalid = 1'b0;
+          input_timed = 1;
+          @(negedge clk);
+        end
+        input_timed = 0;
+        while (anchor_holds(records_accepted)) begin
+          s_axis_tvalid = 1'b0;
+          @(negedge clk);
+        end
+      end
+      s_axis_tvalid = 1'b1;
+      s_axis_tdata  = b.data;
+      s_axis_tlast  = b.last;
+      @(posedge clk);
+      while (!s_axis_tready) @(posedge clk);
+      record_start = b.last;
+      @(negedge clk);
+    end
+    s_axis_tvalid = 1'b0;
+    s_axis_tlast  = 1'b0;
+    in_pos = in_q.size();
+    input_done = 1;
+  endtask
+
+  // ===========================================================================
+  // APB host
+  // ===========================================================================
+  task automatic apb_access(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
+                            output logic [31:0] rdata, output logic err);
+    int waits;
+    @(negedge clk);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = write;
+    paddr   = addr;
+    pwdata  = write ? wdata : 32'h0;
+    pstrb   = write ? 4'hF : 4'h0;
+    @(negedge clk);
+    penable = 1'b1;
+    @(posedge clk);
+    waits = 0;
+    while (!pready && waits < POLL_LIMIT) begin
+      waits++;
+      @(posedge clk);
+    end
+    if (!pready) fail($sformatf("APB %03h: no pready in %0d cycles %s", addr, POLL_LIMIT, where_text()));
+    rdata = prdata;
+    err   = pslverr;
+    @(negedge clk);
+    psel    = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  // STATUS polls are not case accesses, so they do not feed the watchdog.
+  task automatic wait_settled();
+    logic [31:0] status;
+    logic        err;
+    longint      start;
+    start = cycle;
+    do begin
+      apb_access(0, PLX_REG_STATUS, '0, status, err);
+      if (err !== 1'b0) fail($sformatf("STATUS read gave pslverr %s", where_text()));
+    end while ((status[PLX_STATUS_SWEEP] !== 1'b0 || status[PLX_STATUS_FLUSHING] !== 1'b0) &&
+               cycle - start < longint'(watchdog) && !hung);
+    if (status[PLX_STATUS_SWEEP] !== 1'b0 || status[PLX_STATUS_FLUSHING] !== 1'b0)
+      fail($sformatf("STATUS %08h still shows a sweep or flush after %0d cycles %s", status,
+                     watchdog, where_text()));
+  endtask
+
+  // The record cut by the reset test's reset costs one input error.
+  function automatic logic [31:0] expected_read(input apb_cmd_t c);
+    if (replay && c.addr == PLX_REG_CNT_INPUT_ERR) return c.data + 32'd1;
+    return c.data;
+  endfunction
+
+  task automatic drive_apb();
+    apb_cmd_t    c;
+    logic [31:0] rdata;
+    logic [31:0] want;
+    logic        err;
+    for (int i = 0; i < apb_q.size(); i++) begin
+      c = apb_q[i];
+      apb_line = c.line;
+      case (c.anchor)
+        ANCHOR_RECORDS: begin
+          while (records_accepted < c.at && !input_done) @(negedge clk);
+          wait_settled();
+        end
+        ANCHOR_CYCLE: begin
+          apb_timed = 1;
+          while (run_cycle - base_cycle < c.at - 1) @(negedge clk);
+          apb_timed = 0;
+        end
+        default: begin
+          while (!input_done || out_records < exp_records) @(negedge clk);
+          wait_settled();
+        end
+      endcase
+      apb_access(c.write, c.addr, c.data, rdata, err);
+      want = expected_read(c);
+      if (c.write && err !== c.err)
+        fail($sformatf("APB write %03h <= %08h: pslverr expected %0d, seen %0d %s", c.addr, c.data,
+                       c.err, err, where_text()));
+      if (!c.write && (err !== c.err || (rdata & c.mask) !== (want & c.mask)))
+        fail($sformatf("APB read %03h: expected %08h mask %08h pslverr %0d, seen %08h pslverr %0d %s",
+                       c.addr, want, c.mask, c.err, rdata, err, where_text()));
+      accesses_done++;
+      apb_pos = i + 1;
+    end
+    apb_done = 1;
+  endtask
+
+  // ===========================================================================
+  // Plot sink
+  // ===========================================================================
+  always @(posedge clk) begin
+    if (!rst_n || !active) begin
+      m_axis_tready <= 1'b0;
+    end else begin
+      rng_state = next_random(rng_state);
+      m_axis_tready <= !stall_now() && (rng_state % 100) < 64'(ready_pct);
+    end
+  end
+
+  function automatic bit stall_now();
+    int now;
+    now = run_cycle - base_cycle + 1;
+    return stall_from >= 0 && now >= stall_from && now <= stall_until;
+  endfunction
+
+  // ===========================================================================
+  // Input monitor
+  // ===========================================================================
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tready_seen = 0;
+    end else begin
+      if (s_axis_tvalid && !s_axis_tready && tready_seen && active) tready_low++;
+      if (s_axis_tready) tready_seen = 1;
+      if (s_axis_tvalid && s_axis_tready && active) begin
+        beats_accepted++;
+        record_beat++;
+        last_progress = cycle;
+        if (s_axis_tlast) begin
+          records_accepted++;
+          record_beat = 0;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Plot scoreboard
+  // ===========================================================================
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      out_count = 0;
+    end else if (m_axis_tvalid && m_axis_tready) begin
+      last_progress = cycle;
+      if (out_count < REC_BEATS) begin
+        out_beats[out_count] = m_axis_tdata;
+        out_lasts[out_count] = m_axis_tlast;
+      end
+      out_count++;
+      if (m_axis_tlast || out_count == REC_BEATS) begin
+        check_plot();
+        out_count = 0;
+      end
+    end
+  end
+
+  function automatic void check_plot();
+    plot_rec_t expected;
+    plot_rec_t seen;
+    string     diff;
+    int        first;
+    foreach (seen[i]) seen[i] = i < out_count ? out_beats[i] : 64'h0;
+    if (!active) begin
+      fail($sformatf("plot record outside a test: %s", plot_text(seen)));
+      return;
+    end
+    if (out_records >= exp_records) begin
+      fail($sformatf("extra plot record %0d after %0d expected: %s %s", out_records + 1, exp_records,
+                     plot_text(seen), where_text()));
+      out_records++;
+      return;
+    end
+    first = out_records * REC_BEATS;
+    foreach (expected[i]) expected[i] = exp_beats[first+i];
+    if (out_count != REC_BEATS)
+      fail($sformatf("plot record %0d (plot_exp line %0d): tlast on beat %0d of %0d %s", out_records,
+                     exp_lines[first], out_count - 1, REC_BEATS, where_text()));
+    else if (!out_lasts[REC_BEATS-1])
+      fail($sformatf("plot record %0d (plot_exp line %0d): no tlast on the last beat %s", out_records,
+                     exp_lines[first], where_text()));
+    diff = plot_diff(expected, seen);
+    if (diff != "")
+      fail($sformatf("plot record %0d (plot_exp line %0d) differs:%s; expected %s; seen %s %s",
+                     out_records, exp_lines[first], diff, plot_text(expected), plot_text(seen),
+                     where_text()));
+    out_records++;
+  endfunction
+
+  // ===========================================================================
+  // Watchdog and cycle limit
+  // ===========================================================================
+  // Cycles in which the testbench itself holds traffic back count as
+  // progress, and so does every completed case access.
+  int accesses_seen;
+
+  always @(posedge clk) begin
+    if (!active || !rst_n || input_timed || apb_timed || stall_now() || accesses_done != accesses_seen) begin
+      accesses_seen = accesses_done;
+      last_progress = cycle;
+    end else if (!hung && cycle - last_progress > longint'(watchdog)) begin
+      hung = 1;
+      fail($sformatf("watchdog: %0d cycles without progress, %0d of %0d beats in, %0d of %0d plots out %s",
+                     watchdog, beats_accepted, in_q.size(), out_records, exp_records, where_text()));
+    end
+    if (cycle == max_cycles) begin
+      $display("TB FAIL test=%s case=%s seed=%0d cycle limit %0d reached", test_name,
+               base_name(case_dir), seed, max_cycles);
+      $fatal(1, "cycle limit");
+    end
+  end
+
+  // ===========================================================================
+  // One pass over the case
+  // ===========================================================================
+  task automatic run_case();
+    longint quiet_end;
+    clear_run_state();
+    active = 1;
+    fork
+      begin
+        fork
+          drive_input();
+          drive_apb();
+        join
+        while (out_records < exp_records) @(posedge clk);
+      end
+      wait (hung);
+    join_any
+    disable fork;
+    @(negedge clk);
+    idle_ports();
+    quiet_end = cycle + QUIET_CYCLES;
+    while (cycle < quiet_end && !hung) @(posedge clk);
+    end_checks();
+  endtask
+
+  task automatic end_checks();
+    if (beats_accepted != in_q.size())
+      fail($sformatf("end: %0d of %0d input beats accepted", beats_accepted, in_q.size()));
+    if (!apb_done) fail($sformatf("end: APB stopped at apb.txt line %0d", apb_line));
+    if (out_records < exp_records)
+      fail($sformatf("end: %0d of %0d plot records seen, first missing (plot_exp line %0d): %s",
+                     out_records, exp_records, exp_lines[out_records*REC_BEATS],
+                     plot_text(expected_plot(out_records))));
+    if (out_count != 0) fail($sformatf("end: plot record cut after %0d beats", out_count));
+    $display("INPUT s_axis_tready low for %0d cycles with s_axis_tvalid high (may fall: %0d)", tready_low,
+             tready_may_fall);
+    if (tready_low != 0 && tready_may_fall == 0)
+      fail($sformatf("s_axis_tready fell for %0d cycles with a beat offered", tready_low));
+  endtask
+
+  function automatic plot_rec_t expected_plot(input int index);
+    plot_rec_t rec;
+    foreach (rec[i]) rec[i] = exp_beats[index*REC_BEATS+i];
+    return rec;
+  endfunction
+
+  // ===========================================================================
+  // Reset in mid-traffic
+  // ===========================================================================
+  // Reset falls between two beats of a record, once reset_at records are in.
+  // The rest of that record is offered from the first cycle after release, as
+  // the upstream block would, with an ID read timed to complete in the same
+  // cycle. The case then runs again from its start.
+  task automatic reset_mid_traffic();
+    in_beat_t    fragment[$];
+    logic [31:0] rdata;
+    logic        err;
+    int          ready_cycle;
+    int          pready_cycle;
+
+    fork
+      run_case();
+      wait (records_accepted >= reset_at && record_beat > 0);
+    join_any
+    disable fork;
+    if (records_accepted < reset_at || record_beat == 0)
+      setup_fail($sformatf("the case ended before reset point %0d", reset_at));
+    #(HALF_PERIOD / 2);
+    rst_n = 1'b0;
+    $display("RESET asserted in cycle %0d after %0d records, %0d beats into a record, %0d plots out",
+             cycle, records_accepted, record_beat, out_records);
+    for (int i = beats_accepted; i < in_q.size(); i++) begin
+      fragment.push_back(in_q[i]);
+      if (in_q[i].last) break;
+    end
+    active = 0;
+    idle_ports();
+    repeat (RESET_CYCLES) @(posedge clk);
+
+    @(negedge clk);
+    s_axis_tvalid = 1'b1;
+    s_axis_tdata  = fragment[0].data;
+    s_axis_tlast  = fragment[0].last;
+    @(posedge clk);
+    rst_n <= 1'b1;
+
+    ready_cycle  = -1;
+    pready_cycle = -1;
+    for (int beat = 0; beat < fragment.size() || pready_cycle < 0;) begin
+      @(negedge clk);
+      if (run_cycle == READY_LAG - 1 && pready_cycle < 0) begin
+        psel    = 1'b1;
+        penable = 1'b0;
+        pwrite  = 1'b0;
+        paddr   = PLX_REG_ID;
+      end else if (psel && pready_cycle < 0) begin
+        penable = 1'b1;
+      end else begin
+        psel    = 1'b0;
+        penable = 1'b0;
+      end
+      if (beat < fragment.size()) begin
+        s_axis_tdata = fragment[beat].data;
+        s_axis_tlast = fragment[beat].last;
+      end else begin
+        s_axis_tvalid = 1'b0;
+      end
+      @(posedge clk);
+      if (psel && penable && pready && pready_cycle < 0) begin
+        pready_cycle = run_cycle;
+        if (prdata !== PLX_ID_VALUE || pslverr !== 1'b0)
+          fail($sformatf("reset: ID read in the first ready cycle gave %08h pslverr %0d", prdata, pslverr));
+      end
+      if (s_axis_tvalid && s_axis_tready) begin
+        if (ready_cycle < 0) ready_cycle = run_cycle;
+        beat++;
+      end
+      if (run_cycle > 1000) begin
+        fail("reset: no s_axis_tready or pready within 1000 cycles of release");
+        break;
+      end
+    end
+    @(negedge clk);
+    idle_ports();
+    $display("RESET first pready in cycle %0d, first s_axis_tready in cycle %0d after release",
+             pready_cycle, ready_cycle);
+    if (pready_cycle != READY_LAG || ready_cycle != READY_LAG)
+      fail($sformatf("reset: pready in cycle %0d and s_axis_tready in cycle %0d, both expected in cycle %0d",
+                     pready_cycle, ready_cycle, READY_LAG));
+
+    repeat (4) @(posedge clk);
+    check_read(PLX_REG_CNT_INPUT_ERR, 32'd1, "the cut record");
+    check_read(PLX_REG_CNT_RECORDS, 32'd0, "the cut record");
+    check_read(PLX_REG_STATUS, 32'd0, "the cut record");
+    check_read(PLX_REG_IRQ_STATUS, 32'(1) << PLX_IRQ_INPUT_ERR, "the cut record");
+    apb_access(1, PLX_REG_IRQ_STATUS, 32'(1) << PLX_IRQ_INPUT_ERR, rdata, err);
+    check_read(PLX_REG_IRQ_STATUS, 32'd0, "clearing INPUT_ERR");
+
+    replay = 1;
+    run_case();
+  endtask
+
+  task automatic check_read(input logic [11:0] addr, input logic [31:0] want, input string after);
+    logic [31:0] rdata;
+    logic        err;
+    apb_access(0, addr, '0, rdata, err);
+    if (rdata !== want || err !== 1'b0)
+      fail($sformatf("reset: register %03h after %s reads %08h pslverr %0d, expected %08h", addr, after,
+                     rdata, err, want));
+  endtask
+
+  // ===========================================================================
+  // Sequencing
+  // ===========================================================================
+  initial begin
+    string verdict;
+
+    // a falling edge at power-on, so that asynchronous resets act at once
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
+    cycle         = 0;
+    errors        = 0;
+    first_error   = "";
+    active        = 0;
+    replay        = 0;
+    tready_low    = 0;
+    accesses_seen = 0;
+    idle_ports();
+    if (!$value$plusargs("test=%s", test_name)) test_name = "case";
+    if (!$value$plusargs("case=%s", case_dir)) setup_fail("no +case=DIR given");
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 64'd20_000_000;
+    if (!$value$plusargs("max_errors=%d", max_errors)) max_errors = 20;
+    load_params();
+    load_input();
+    load_apb();
+    load_expected();
+    if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = (in_q.size() / 3 + 1) / 2;
+    void'($value$plusargs("watchdog=%d", watchdog));
+    rng_state = {32'h9E37_79B9 ^ seed, 32'h7F4A_7C15 ^ case_seed} | 64'h1;
+
+    repeat (RESET_CYCLES) @(posedge clk);
+    rst_n <= 1'b1;
+
+    case (test_name)
+      "case":  run_case();
+      "reset": reset_mid_traffic();
+      default: setup_fail($sformatf("unknown +test=%s", test_name));
+    endcase
+    active = 0;
+
+    verdict = errors == 0 ? "PASS" : "FAIL";
+    $display("TB %s test=%s case=%s seed=%0d plot_max=%0d cycles=%0d beats=%0d/%0d plots=%0d/%0d accesses=%0d/%0d tready_low=%0d errors=%0d",
+             verdict, test_name, base_name(case_dir), seed, PLOT_MAX, cycle, beats_accepted,
+             in_q.size(), out_records, exp_records, accesses_done, apb_q.size(), tready_low, errors);
+    if (errors != 0) $fatal(1, "test failed");
+    $finish;
+  end
+
+endmodule
