@@ -70,17 +70,24 @@ $(PLX_CHAIN_DIR)/%.stamp: $(PLX_MODEL)
 	$(PYTHON) $(CFAR_GEN) $* $(PLX_CHAIN_DIR)/$* --seed $(PLX_SEED)
 	touch $@
 
-plx-cases: $(foreach c,$(sort $(PLX_CASES) $(PLX_RESET_CASES) $(PLX_RANDOM_CASES)),$(PLX_CASE_DIR)/$(c).stamp) \
-           $(foreach c,$(PLX_CHAIN_CASES),$(PLX_CHAIN_DIR)/$(c).stamp)
+# The case lists are expanded only here, so that runs of single cases do not
+# call the generators.
+plx_all_cases = $(sort $(PLX_CASES) $(PLX_RESET_CASES) $(PLX_RANDOM_CASES))
+
+plx-cases:
+	@$(if $(strip $(PLX_CASES)),,echo "plx-cases: no plot extractor cases from $(PLX_GEN)"; exit 1;) \
+	$(MAKE) -f $(firstword $(MAKEFILE_LIST)) --no-print-directory \
+	    $(foreach c,$(plx_all_cases),$(PLX_CASE_DIR)/$(c).stamp) \
+	    $(foreach c,$(PLX_CHAIN_CASES),$(PLX_CHAIN_DIR)/$(c).stamp)
 
 # Binaries for every PLOT_MAX that the cases ask for, and the chain.
 plx-build: plx-cases
 	@sizes=$$(awk '$$1 == "plot_max" { print $$2 }' \
-	    $(foreach c,$(sort $(PLX_CASES) $(PLX_RESET_CASES) $(PLX_RANDOM_CASES)),$(PLX_CASE_DIR)/$(c)/params.txt) /dev/null \
+	    $(foreach c,$(plx_all_cases),$(PLX_CASE_DIR)/$(c)/params.txt) /dev/null \
 	    | sort -u); \
-	$(MAKE) -f $(firstword $(MAKEFILE_LIST)) --no-print-directory -j $(PLX_JOBS) \
+	$(if $(plx_vl),$(MAKE) -f $(firstword $(MAKEFILE_LIST)) --no-print-directory -j $(PLX_JOBS) \
 	    $$(for p in $$sizes; do echo $(PLX_OUT)/vl_p$$p/Vtb_plx; done) \
-	    $(if $(PLX_CHAIN_CASES),$(PLX_OUT)/vl_chain/Vtb_chain)
+	    $(if $(PLX_CHAIN_CASES),$(PLX_OUT)/vl_chain/Vtb_chain))
 
 # -----------------------------------------------------------------------------
 # One run
@@ -94,22 +101,26 @@ PLX_INIT ?=
 
 plx_dir    = $(if $(filter chain,$(PLX_TEST)),$(PLX_CHAIN_DIR),$(PLX_CASE_DIR))/$(PLX_CASE)
 plx_top    = $(if $(filter chain,$(PLX_TEST)),tb_chain,tb_plx)
-plx_list   = $(if $(filter chain,$(PLX_TEST)),-f $(CFAR_RTL_F) -f $(PLX_RTL_F) -f $(PLX_TB_DIR)/tb_chain.f,-f $(PLX_RTL_F) -f $(PLX_TB_DIR)/tb_plx.f)
+plx_list   = $(if $(filter chain,$(PLX_TEST)),-f $(CFAR_RTL_F) -f $(PLX_RTL_F) -f $(PLX_TB_DIR)/tb_chain.f,-f $(PLX_RTL_F) -f $(PLX_TB_DIR)/tb_plx.f -GPLOT_MAX=$$size)
 plx_binary = $(if $(filter chain,$(PLX_TEST)),$(PLX_OUT)/vl_chain/Vtb_chain,$(PLX_OUT)/vl_p$$size/Vtb_plx)
 
+# A chained run is judged by the model afterwards, on the beats it logged.
 plx-one:
 	@dir=$(plx_dir); \
 	size=$$(awk '$$1 == "plot_max" { print $$2 }' $$dir/params.txt 2>/dev/null); \
 	size=$${size:-256}; \
-	log=$(PLX_LOG_DIR)/$(PLX_SIM)$(PLX_INIT)_$(PLX_TEST)_$(PLX_CASE).log; \
+	name=$(PLX_SIM)$(PLX_INIT)_$(PLX_TEST)_$(PLX_CASE); \
+	log=$(PLX_LOG_DIR)/$$name.log; \
 	plus="+case=$$dir +seed=$(PLX_SEED) +test=$(PLX_TEST)"; \
+	$(if $(filter chain,$(PLX_TEST)),plus="$$plus +chain_log=$(PLX_LOG_DIR)/$$name.beats";) \
 	if [ "$(PLX_SIM)" = verilator ]; then \
-	    out=$$($(PLX_RUN) $$log $(plx_binary) $$plus +verilator+seed+$(PLX_SEED) \
-	        +verilator+error+limit+20 $(if $(PLX_INIT),+verilator+rand+reset+2) 2>&1); \
+	    cmd="$(plx_binary) $$plus +verilator+seed+$(PLX_SEED) +verilator+error+limit+20 \
+	        $(if $(PLX_INIT),+verilator+rand+reset+2)"; \
 	else \
-	    out=$$($(PLX_RUN) $$log $(call $(if $(PLX_INIT),sim_run_random,sim_run),$(PLX_EXTRA) \
-	        $(plx_list) -GPLOT_MAX=$$size,$(plx_top),$(PLX_SEED),$$plus,pk_plx) 2>&1); \
+	    cmd="$(call $(if $(PLX_INIT),sim_run_random,sim_run),$(PLX_EXTRA) $(plx_list),$(plx_top),$(PLX_SEED),$$plus,pk_plx)"; \
 	fi; \
+	$(if $(filter chain,$(PLX_TEST)),cmd="$$cmd && $(PYTHON) $(PLX_TB_DIR)/chain_check.py $(PLX_LOG_DIR)/$$name.beats";) \
+	out=$$($(PLX_RUN) $$log sh -c "$$cmd" 2>&1); \
 	status=$$?; \
 	printf '%-4s %-20s %-6s %-18s %s\n' $$([ $$status -eq 0 ] && echo PASS || echo FAIL) \
 	    "$(PLX_SIM)$(PLX_INIT)" $(PLX_TEST) $(PLX_CASE) "$$(echo "$$out" | head -n 1)"; \
@@ -133,22 +144,29 @@ test-plx: plx-build
 	    for c in $(PLX_CHAIN_CASES); do echo "PLX_SIM=$$s PLX_TEST=chain PLX_CASE=$$c PLX_INIT=" >>$$runs; done; \
 	done; \
 	xargs -P $(PLX_JOBS) -L 1 $(MAKE) -f $(firstword $(MAKEFILE_LIST)) --no-print-directory -s plx-one \
-	    <$$runs >$$results 2>&1; \
+	    <$$runs >$$results 2>$(PLX_OUT)/xargs.err; \
 	cat $$results; \
 	total=$$(wc -l <$$runs); passed=$$(grep -c '^PASS ' $$results); \
 	echo "test-plx: $$passed of $$total runs passed"; \
 	[ $$passed -eq $$total ]
 
 # make test-plx-case CASE=name [TEST=case|reset|chain] [PLX_INIT=_random] [PLX_SIMS=sim]
+plx_sub = $(MAKE) -f $(firstword $(MAKEFILE_LIST)) --no-print-directory
+plx_vl  = $(filter verilator,$(PLX_SIMS))
+
 test-plx-case:
 	$(plx_check_sim)
 	@$(if $(CASE),,echo "test-plx-case: give CASE=name"; exit 1;) \
-	$(MAKE) -f $(firstword $(MAKEFILE_LIST)) --no-print-directory \
-	    $(if $(filter chain,$(TEST)),PLX_CHAIN_CASES=$(CASE) PLX_CASES= PLX_RESET_CASES= PLX_RANDOM_CASES=,PLX_CASES=$(CASE) PLX_RESET_CASES= PLX_RANDOM_CASES= PLX_CHAIN_CASES=) \
-	    plx-build || exit 1; \
+	test=$(or $(TEST),case); \
+	if [ $$test = chain ]; then \
+	    $(plx_sub) $(PLX_CHAIN_DIR)/$(CASE).stamp $(if $(plx_vl),$(PLX_OUT)/vl_chain/Vtb_chain) || exit 1; \
+	else \
+	    $(plx_sub) $(PLX_CASE_DIR)/$(CASE).stamp || exit 1; \
+	    size=$$(awk '$$1 == "plot_max" { print $$2 }' $(PLX_CASE_DIR)/$(CASE)/params.txt); \
+	    $(if $(plx_vl),$(plx_sub) $(PLX_OUT)/vl_p$$size/Vtb_plx || exit 1;) \
+	fi; \
 	failed=0; \
 	for s in $(PLX_SIMS); do \
-	    $(MAKE) -f $(firstword $(MAKEFILE_LIST)) --no-print-directory -s plx-one PLX_SIM=$$s \
-	        PLX_TEST=$(or $(TEST),case) PLX_CASE=$(CASE) || failed=1; \
+	    $(plx_sub) -s plx-one PLX_SIM=$$s PLX_TEST=$$test PLX_CASE=$(CASE) 2>/dev/null || failed=1; \
 	done; \
 	[ $$failed -eq 0 ]
