@@ -33,7 +33,9 @@ PLX_JOBS         ?= 2
 PLX_CASES        ?= $(shell $(PYTHON) $(PLX_GEN) list)
 PLX_RESET_CASES  ?= sticky_cut extended_targets
 PLX_RANDOM_CASES ?= sticky_cut merge_late
-PLX_CHAIN_CASES  ?= smoke_ca full_scenario
+PLX_SINK_CASES   ?= extended_targets split_pair overflow_merged
+PLX_SINK_PCT     ?= 60
+PLX_CHAIN_CASES  ?= smoke_ca ca_family
 
 PLX_SOURCES := $(wildcard $(PLX_TB_DIR)/*.sv $(PLX_TB_DIR)/*.f dv/plx/checkers/*.sv \
                rtl/plx/*.v rtl/plx/*/*.v rtl/common/*.v rtl/include/*.vh) $(wildcard $(PLX_RTL_F))
@@ -72,7 +74,7 @@ $(PLX_CHAIN_DIR)/%.stamp: $(PLX_MODEL)
 
 # The case lists are expanded only here, so that runs of single cases do not
 # call the generators.
-plx_all_cases = $(sort $(PLX_CASES) $(PLX_RESET_CASES) $(PLX_RANDOM_CASES))
+plx_all_cases = $(sort $(PLX_CASES) $(PLX_SINK_CASES) $(PLX_RESET_CASES) $(PLX_RANDOM_CASES))
 
 plx-cases:
 	@$(if $(strip $(PLX_CASES)),,echo "plx-cases: no plot extractor cases from $(PLX_GEN)"; exit 1;) \
@@ -93,11 +95,13 @@ plx-build: plx-cases
 # One run
 # -----------------------------------------------------------------------------
 # make plx-one PLX_SIM=verilator|sim PLX_TEST=case|reset|chain PLX_CASE=name
-#              [PLX_INIT=_random]
-# PLX_INIT=_random starts pk_plx from a random two-state value.
+#              [PLX_INIT=_random] [PLX_SINK=percent]
+# PLX_INIT=_random starts pk_plx from a random two-state value, and PLX_SINK
+# overrides the ready percentage of the case's plot sink.
 PLX_SIM  ?= verilator
 PLX_TEST ?= case
 PLX_INIT ?=
+PLX_SINK ?=
 
 plx_dir    = $(if $(filter chain,$(PLX_TEST)),$(PLX_CHAIN_DIR),$(PLX_CASE_DIR))/$(PLX_CASE)
 plx_top    = $(if $(filter chain,$(PLX_TEST)),tb_chain,tb_plx)
@@ -109,9 +113,9 @@ plx-one:
 	@dir=$(plx_dir); \
 	size=$$(awk '$$1 == "plot_max" { print $$2 }' $$dir/params.txt 2>/dev/null); \
 	size=$${size:-256}; \
-	name=$(PLX_SIM)$(PLX_INIT)_$(PLX_TEST)_$(PLX_CASE); \
+	name=$(PLX_SIM)$(PLX_INIT)_$(PLX_TEST)$(if $(PLX_SINK),_sink$(PLX_SINK))_$(PLX_CASE); \
 	log=$(PLX_LOG_DIR)/$$name.log; \
-	plus="+case=$$dir +seed=$(PLX_SEED) +test=$(PLX_TEST)"; \
+	plus="+case=$$dir +seed=$(PLX_SEED) +test=$(PLX_TEST) $(if $(PLX_SINK),+sink_ready_pct=$(PLX_SINK))"; \
 	$(if $(filter chain,$(PLX_TEST)),plus="$$plus +chain_log=$(PLX_LOG_DIR)/$$name.beats";) \
 	if [ "$(PLX_SIM)" = verilator ]; then \
 	    cmd="$(plx_binary) $$plus +verilator+seed+$(PLX_SEED) +verilator+error+limit+20 \
@@ -122,8 +126,8 @@ plx-one:
 	$(if $(filter chain,$(PLX_TEST)),cmd="$$cmd && $(PYTHON) $(PLX_TB_DIR)/chain_check.py $(PLX_LOG_DIR)/$$name.beats";) \
 	out=$$($(PLX_RUN) $$log sh -c "$$cmd" 2>&1); \
 	status=$$?; \
-	printf '%-4s %-20s %-6s %-18s %s\n' $$([ $$status -eq 0 ] && echo PASS || echo FAIL) \
-	    "$(PLX_SIM)$(PLX_INIT)" $(PLX_TEST) $(PLX_CASE) "$$(echo "$$out" | head -n 1)"; \
+	printf '%-4s %-18s %-8s %-18s %s\n' $$([ $$status -eq 0 ] && echo PASS || echo FAIL) \
+	    "$(PLX_SIM)$(PLX_INIT)" $(PLX_TEST)$(if $(PLX_SINK),/$(PLX_SINK)) $(PLX_CASE) "$$(echo "$$out" | head -n 1)"; \
 	[ $$status -eq 0 ] || echo "$$out" | tail -n +2 | sed 's/^/    /'; \
 	exit $$status
 
@@ -139,6 +143,7 @@ test-plx: plx-build
 	: >$$runs; \
 	for s in $(PLX_SIMS); do \
 	    for c in $(PLX_CASES); do echo "PLX_SIM=$$s PLX_TEST=case PLX_CASE=$$c PLX_INIT=" >>$$runs; done; \
+	    for c in $(PLX_SINK_CASES); do echo "PLX_SIM=$$s PLX_TEST=case PLX_CASE=$$c PLX_INIT= PLX_SINK=$(PLX_SINK_PCT)" >>$$runs; done; \
 	    for c in $(PLX_RESET_CASES); do echo "PLX_SIM=$$s PLX_TEST=reset PLX_CASE=$$c PLX_INIT=" >>$$runs; done; \
 	    for c in $(PLX_RANDOM_CASES); do echo "PLX_SIM=$$s PLX_TEST=case PLX_CASE=$$c PLX_INIT=_random" >>$$runs; done; \
 	    for c in $(PLX_CHAIN_CASES); do echo "PLX_SIM=$$s PLX_TEST=chain PLX_CASE=$$c PLX_INIT=" >>$$runs; done; \

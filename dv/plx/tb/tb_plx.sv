@@ -790,6 +790,7 @@ module tb_plx;
     load_expected();
     if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = (in_q.size() / 3 + 1) / 2;
     void'($value$plusargs("watchdog=%d", watchdog));
+    void'($value$plusargs("sink_ready_pct=%d", ready_pct));
     rng_state = {32'h9E37_79B9 ^ seed, 32'h7F4A_7C15 ^ case_seed} | 64'h1;
 
     repeat (RESET_CYCLES) @(posedge clk);
