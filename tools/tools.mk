@@ -12,6 +12,9 @@ IHP_SLOW_LIB    := $(IHP_REF)/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.
 IHP_TECH_LEF    := $(IHP_REF)/sg13g2_stdcell/lef/sg13g2_tech.lef
 IHP_SRAM_SLOW   := $(IHP_REF)/sg13g2_sram/lib/RM_IHPSG13_1P_4096x16_c3_bm_bist_slow_1p08V_125C.lib \
                    $(IHP_REF)/sg13g2_sram/lib/RM_IHPSG13_1P_4096x8_c3_bm_bist_slow_1p08V_125C.lib
+IHP_FAST_LIB    := $(IHP_REF)/sg13g2_stdcell/lib/sg13g2_stdcell_fast_1p32V_m40C.lib
+IHP_SRAM_FAST   := $(IHP_REF)/sg13g2_sram/lib/RM_IHPSG13_1P_4096x16_c3_bm_bist_fast_1p32V_m55C.lib \
+                   $(IHP_REF)/sg13g2_sram/lib/RM_IHPSG13_1P_4096x8_c3_bm_bist_fast_1p32V_m55C.lib
 IHP_SRAM_V      := $(IHP_REF)/sg13g2_sram/verilog
 IHP_CELL_V      := $(IHP_REF)/sg13g2_stdcell/verilog/sg13g2_stdcell.v \
                    $(IHP_REF)/sg13g2_stdcell/verilog/sg13g2_udp.v
@@ -39,9 +42,15 @@ SIM_TOOL_CHECK  := command -v poppy >/dev/null
 # -----------------------------------------------------------------------------
 # Elaboration check: latches, loops, undriven and multiply driven nets
 # -----------------------------------------------------------------------------
+# gatesyn only warns of a read that can pass the end of an array (SV-276),
+# whose value then differs between simulation and netlist, so the check also
+# fails on that message.
 # $(call elab_run,TOP,SOURCES,PARAMS)
-elab_run = gatesyn lint --top $(1) --rules chip --no-latches --check-all \
-           --portable $(3) $(2)
+elab_run = log=$$(gatesyn lint --top $(1) --rules chip --no-latches --check-all \
+           --portable $(3) $(2) 2>&1); status=$$?; printf '%s\n' "$$log"; \
+           if printf '%s\n' "$$log" | grep -q '\[SV-276\]'; then \
+               echo "elab: a read can pass the end of an array (SV-276)"; exit 1; \
+           fi; test $$status -eq 0
 
 # -----------------------------------------------------------------------------
 # Synthesis at the slow corner with the SRAM macros
