@@ -211,6 +211,7 @@ module pk_plx #(
       .in_cfg_gap_r     (in_cfg_gap_r),
       .in_cfg_split_drop(in_cfg_split_drop),
       .in_cfg_ext_r     (in_cfg_ext_r),
+      .asc_bq_loaded    (asc_bq_loaded),
       .asc_bq_valid     (asc_bq_valid),
       .asc_bq_pos       (asc_bq_pos),
       .asc_bq_kind      (asc_bq_kind),

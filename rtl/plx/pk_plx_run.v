@@ -17,6 +17,7 @@ module pk_plx_run #(
     in_cfg_gap_r,
     in_cfg_split_drop,
     in_cfg_ext_r,
+    asc_bq_loaded,
     asc_bq_valid,
     asc_bq_pos,
     asc_bq_kind,
@@ -57,9 +58,10 @@ module pk_plx_run #(
   localparam THR_W = PLX_LVL_W + 1;
   localparam ITEM_W = KIND_W + PLX_RNG_W + 2 * PLX_LVL_W + WR_W + 1;
 
-  // The new bank's head is trusted from the third cycle after START leaves.
-  localparam SETTLE_W = 2;
-  localparam [SETTLE_W-1:0] BQ_SETTLE = 2'd3;
+  localparam BQ_W = 2;
+  localparam [BQ_W-1:0] BQ_READY = 2'd0;
+  localparam [BQ_W-1:0] BQ_OFFER = 2'd1;
+  localparam [BQ_W-1:0] BQ_LOAD = 2'd2;
 
   // ---------------------------------------------------------------------------
   // Ports
@@ -76,6 +78,7 @@ module pk_plx_run #(
   input wire [PLX_GAP_R_W-1:0] in_cfg_gap_r;
   input wire [PLX_SPLIT_DROP_W-1:0] in_cfg_split_drop;
   input wire [PLX_EXT_R_W-1:0] in_cfg_ext_r;
+  input wire asc_bq_loaded;
   input wire asc_bq_valid;
   input wire [PLX_RNG_W-1:0] asc_bq_pos;
   input wire asc_bq_kind;
@@ -167,14 +170,14 @@ module pk_plx_run #(
   reg [PLX_RUN_SW_W-1:0] tail_sw_q;
   reg [PLX_RUN_SWR_W-1:0] tail_swr_q;
 
-  reg [SETTLE_W-1:0] settle_q;
+  reg [BQ_W-1:0] bq_state_q;
 
   // ---------------------------------------------------------------------------
   // Detection tests
   // ---------------------------------------------------------------------------
   wire out_free = !run_valid || asc_run_ready;
   wire is_start = hd_valid && (hd_kind == KIND_START);
-  wire is_det = hd_valid && (hd_kind == KIND_BODY) && (settle_q == {SETTLE_W{1'b0}});
+  wire is_det = hd_valid && (hd_kind == KIND_BODY) && (bq_state_q == BQ_READY);
   wire is_end = hd_valid && (hd_kind == KIND_END);
 
   // Boundaries below the run's last cell no longer cut anything
@@ -322,19 +325,34 @@ module pk_plx_run #(
   end
 
   // ---------------------------------------------------------------------------
-  // Boundary queue settle after START
+  // Boundary queue head after START
   // ---------------------------------------------------------------------------
-  // The association swaps the boundary banks when it takes START, so
-  // detections wait until the new head has had time to arrive.
-  wire start_waiting = run_valid && (run_kind == KIND_START) && !asc_run_ready;
+  // The association swaps the boundary banks when it takes START, and its
+  // loaded flag is only meaningful from the cycle after that. A new START
+  // can be loaded in the cycle the previous sweep's head arrives.
+  wire start_taken = run_valid && (run_kind == KIND_START) && asc_run_ready;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      settle_q <= {SETTLE_W{1'b0}};
-    end else if (start_go) begin
-      settle_q <= BQ_SETTLE;
-    end else if ((settle_q != {SETTLE_W{1'b0}}) && !start_waiting) begin
-      settle_q <= settle_q - 1'b1;
+      bq_state_q <= BQ_READY;
+    end else begin
+      if (start_go) begin
+        bq_state_q <= BQ_OFFER;
+      end else begin
+        case (bq_state_q)
+          BQ_OFFER: begin
+            if (start_taken) begin
+              bq_state_q <= BQ_LOAD;
+            end
+          end
+          BQ_LOAD: begin
+            if (asc_bq_loaded) begin
+              bq_state_q <= BQ_READY;
+            end
+          end
+          default: bq_state_q <= BQ_READY;
+        endcase
+      end
     end
   end
 

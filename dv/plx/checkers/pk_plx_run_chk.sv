@@ -9,6 +9,7 @@ module pk_plx_run_chk (
     input logic        run_in_ready,
     input logic [ 1:0] in_kind,
     input logic [ 7:0] in_cfg_ext_r,
+    input logic        asc_bq_loaded,
     input logic        asc_bq_valid,
     input logic [11:0] asc_bq_pos,
     input logic        run_bq_pop,
@@ -166,6 +167,23 @@ module pk_plx_run_chk (
   a_cells_conserved :
   assert property (take_end |-> chk_cells == chk_dets)
   else $error("%0d detections taken but %0d cells in runs", chk_dets, chk_cells);
+
+  // No detection between a taken START and the new bank's head
+  logic chk_bq_wait;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_bq_wait <= 1'b0;
+    end else if (take_start) begin
+      chk_bq_wait <= 1'b1;
+    end else if (asc_bq_loaded) begin
+      chk_bq_wait <= 1'b0;
+    end
+  end
+
+  a_det_after_head :
+  assert property (chk_bq_wait |-> !det_take)
+  else $error("detection taken before the boundary head of the sweep was loaded");
 
   a_bq_rising :
   assert property (run_bq_pop && chk_have_pop |-> asc_bq_pos > chk_prev_pop)

@@ -17,7 +17,7 @@ module tb;
   localparam logic [1:0] CUT_VALLEY = 2'b01;
   localparam logic [1:0] CUT_EXTENT = 2'b11;
   localparam int THR_4 = 4096;  // threshold 4.0 in Q6.10
-  localparam int BQ_SETTLE = 3;  // cycles after START before the head is good
+  localparam int BQ_SETTLE = 5;  // cycles after START before the head is good
   localparam int TIMEOUT = 20000;
 
   // ---------------------------------------------------------------------------
@@ -35,6 +35,7 @@ module tb;
   logic [ 1:0] in_cfg_gap_r = '0;
   logic [15:0] in_cfg_split_drop = '0;
   logic [ 7:0] in_cfg_ext_r = 8'd64;
+  logic        asc_bq_loaded;
   logic        asc_bq_valid;
   logic [11:0] asc_bq_pos;
   logic        asc_bq_kind;
@@ -69,6 +70,7 @@ module tb;
       .in_cfg_gap_r     (in_cfg_gap_r),
       .in_cfg_split_drop(in_cfg_split_drop),
       .in_cfg_ext_r     (in_cfg_ext_r),
+      .asc_bq_loaded    (asc_bq_loaded),
       .asc_bq_valid     (asc_bq_valid),
       .asc_bq_pos       (asc_bq_pos),
       .asc_bq_kind      (asc_bq_kind),
@@ -183,8 +185,10 @@ module tb;
   int bank_index = 0;
   int bank_settle = 0;
   bit start_taken;
+  bit bank_loaded = 1'b0;
 
   assign start_taken = run_valid && asc_run_ready && (run_kind == KIND_START);
+  assign asc_bq_loaded = bank_loaded;
   assign asc_bq_valid = (bank_settle > 0) || (bank_index < bank_size);
   assign asc_bq_pos = (bank_settle > 0) ? 12'd0 :
       (bank_index < bank_size) ? 12'(bank_pos[bank_index]) : 12'hFFF;
@@ -208,8 +212,14 @@ module tb;
       bank_size = next_pos.size();
       bank_index  <= 0;
       bank_settle <= BQ_SETTLE - 1;
-    end else if (bank_settle > 0) begin
-      bank_settle <= bank_settle - 1;
+      bank_loaded <= 1'b0;
+    end else begin
+      if (bank_settle > 0) begin
+        bank_settle <= bank_settle - 1;
+      end
+      if (bank_settle <= 1) begin
+        bank_loaded <= 1'b1;
+      end
     end
   end
 
