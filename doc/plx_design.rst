@@ -194,7 +194,7 @@ in_incomplete          1      out   END: the sweep is incomplete
 in_sw_seq              16     out   Sweep fields, set with START and held
 in_sw_az               16     out
 in_sw_time             64     out
-in_sw_elapsed          16     out   d, 1 for the first sweep on an empty list
+in_sw_elapsed          16     out   d, 1 for the first sweep after reset
 in_cfg_*               --     out   Sampled configuration, held to the next
                                     START
 in_enabled             1      out   STATUS.ENABLED

@@ -55,9 +55,11 @@ module pk_plx_in #(
   // FIFO entry and sizes
   // ---------------------------------------------------------------------------
   localparam KIND_W = 2;
-  localparam FLAGS_W = 4;  // summary, ends previous, previous bad, summary bad
+  localparam FLAGS_W = 3;  // summary, ends previous, summary bad
   localparam ENTRY_W = FLAGS_W + PLX_SEQ_W + PLX_AZ_W + PLX_TIME_W + PLX_RNG_W + 2 * PLX_LVL_W;
   localparam IN_PTR_W = $clog2(PLX_IN_DEPTH);
+  localparam STALL_W = $clog2(PLX_STALL_CYCLES) + 1;
+  localparam [STALL_W-1:0] STALL_LIMIT = PLX_STALL_CYCLES[STALL_W-1:0];
   localparam COUNT_W = IN_PTR_W + 2;
   localparam [COUNT_W-1:0] IN_DEPTH = PLX_IN_DEPTH;
 
@@ -120,7 +122,7 @@ module pk_plx_in #(
   wire prs_wr;
   wire prs_sum;
   wire prs_end_prev;
-  wire prs_prev_bad;
+  wire seq_stall_end;
   wire prs_sum_bad;
   wire [PLX_SEQ_W-1:0] prs_seq;
   wire [PLX_AZ_W-1:0] prs_az;
@@ -142,7 +144,6 @@ module pk_plx_in #(
       .prs_wr       (prs_wr),
       .prs_sum      (prs_sum),
       .prs_end_prev (prs_end_prev),
-      .prs_prev_bad (prs_prev_bad),
       .prs_sum_bad  (prs_sum_bad),
       .prs_seq      (prs_seq),
       .prs_az       (prs_az),
@@ -153,7 +154,8 @@ module pk_plx_in #(
       .in_rec_ok    (in_rec_ok),
       .in_rec_err   (in_rec_err),
       .in_sweep_end (in_sweep_end),
-      .in_discard   (in_discard)
+      .in_discard   (in_discard),
+      .seq_stall_end(seq_stall_end)
   );
 
   // ---------------------------------------------------------------------------
@@ -172,16 +174,7 @@ module pk_plx_in #(
   wire fifo_rd = !prs_wr && fifo_has_data && pf_room;
 
   wire [ENTRY_W-1:0] fifo_wdata = {
-    prs_sum,
-    prs_end_prev,
-    prs_prev_bad,
-    prs_sum_bad,
-    prs_seq,
-    prs_az,
-    prs_time,
-    prs_range,
-    prs_level,
-    prs_weight
+    prs_sum, prs_end_prev, prs_sum_bad, prs_seq, prs_az, prs_time, prs_range, prs_level, prs_weight
   };
   wire [ENTRY_W-1:0] fifo_rdata;
 
@@ -258,7 +251,6 @@ module pk_plx_in #(
 
   wire hd_sum;
   wire hd_end_prev;
-  wire hd_prev_bad;
   wire hd_sum_bad;
   wire [PLX_SEQ_W-1:0] hd_seq;
   wire [PLX_AZ_W-1:0] hd_az;
@@ -267,8 +259,26 @@ module pk_plx_in #(
   wire [PLX_LVL_W-1:0] hd_level;
   wire [PLX_LVL_W-1:0] hd_weight;
 
-  assign {hd_sum, hd_end_prev, hd_prev_bad, hd_sum_bad, hd_seq, hd_az, hd_time, hd_range, hd_level,
+  assign {hd_sum, hd_end_prev, hd_sum_bad, hd_seq, hd_az, hd_time, hd_range, hd_level,
           hd_weight} = pf_rdata;
+
+  // ---------------------------------------------------------------------------
+  // Input stall
+  // ---------------------------------------------------------------------------
+  reg [STALL_W-1:0] stall_count;
+  wire beat_taken = s_axis_tvalid && s_axis_tready;
+  wire stall_full = (stall_count == STALL_LIMIT);
+  wire in_stalled = stall_full && !beat_taken && !fifo_has_data && !fifo_rd_inflight && pf_empty;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stall_count <= {STALL_W{1'b0}};
+    end else if (beat_taken) begin
+      stall_count <= {STALL_W{1'b0}};
+    end else if (!stall_full) begin
+      stall_count <= stall_count + 1'b1;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Sequencer
@@ -281,7 +291,6 @@ module pk_plx_in #(
       .hd_valid         (!pf_empty),
       .hd_sum           (hd_sum),
       .hd_end_prev      (hd_end_prev),
-      .hd_prev_bad      (hd_prev_bad),
       .hd_sum_bad       (hd_sum_bad),
       .hd_seq           (hd_seq),
       .hd_az            (hd_az),
@@ -289,7 +298,9 @@ module pk_plx_in #(
       .hd_range         (hd_range),
       .hd_level         (hd_level),
       .hd_weight        (hd_weight),
+      .in_stalled       (in_stalled),
       .seq_pop          (seq_pop),
+      .seq_stall_end    (seq_stall_end),
       .csr_enable       (csr_enable),
       .csr_flush_req    (csr_flush_req),
       .csr_gap_r        (csr_gap_r),

@@ -15,7 +15,6 @@ module pk_plx_in_parse #(
     prs_wr,
     prs_sum,
     prs_end_prev,
-    prs_prev_bad,
     prs_sum_bad,
     prs_seq,
     prs_az,
@@ -26,7 +25,8 @@ module pk_plx_in_parse #(
     in_rec_ok,
     in_rec_err,
     in_sweep_end,
-    in_discard
+    in_discard,
+    seq_stall_end
 );
 
   `include "pk_plx_defs.vh"
@@ -52,7 +52,6 @@ module pk_plx_in_parse #(
   output reg prs_wr;
   output reg prs_sum;
   output reg prs_end_prev;
-  output reg prs_prev_bad;
   output reg prs_sum_bad;
   output reg [PLX_SEQ_W-1:0] prs_seq;
   output reg [PLX_AZ_W-1:0] prs_az;
@@ -64,6 +63,7 @@ module pk_plx_in_parse #(
   output reg in_rec_err;
   output reg in_sweep_end;
   output reg in_discard;
+  input wire seq_stall_end;
 
   // ---------------------------------------------------------------------------
   // Beat register
@@ -180,7 +180,6 @@ module pk_plx_in_parse #(
   reg [PLX_RNG_W-1:0] sw_last_q;
   reg ended_valid_q;
   reg [PLX_SEQ_W-1:0] ended_seq_q;
-  reg last_sum_bad_q;
   reg sweep_end_extra_q;
 
   wire same_sweep = sw_active_q && (bt_seq == sw_seq_q);
@@ -193,18 +192,20 @@ module pk_plx_in_parse #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sw_active_q    <= 1'b0;
-      sw_seq_q       <= {PLX_SEQ_W{1'b0}};
-      sw_last_q      <= {PLX_RNG_W{1'b0}};
-      ended_valid_q  <= 1'b0;
-      ended_seq_q    <= {PLX_SEQ_W{1'b0}};
-      last_sum_bad_q <= 1'b0;
+      sw_active_q   <= 1'b0;
+      sw_seq_q      <= {PLX_SEQ_W{1'b0}};
+      sw_last_q     <= {PLX_RNG_W{1'b0}};
+      ended_valid_q <= 1'b0;
+      ended_seq_q   <= {PLX_SEQ_W{1'b0}};
+    end else if (seq_stall_end) begin
+      sw_active_q   <= 1'b0;
+      ended_valid_q <= 1'b1;
+      ended_seq_q   <= sw_seq_q;
     end else if (rec_ok) begin
       if (hd_sum_q) begin
-        sw_active_q    <= 1'b0;
-        ended_valid_q  <= 1'b1;
-        ended_seq_q    <= bt_seq;
-        last_sum_bad_q <= hd_sum_bad_q;
+        sw_active_q   <= 1'b0;
+        ended_valid_q <= 1'b1;
+        ended_seq_q   <= bt_seq;
       end else begin
         sw_active_q <= 1'b1;
         sw_seq_q    <= bt_seq;
@@ -233,7 +234,7 @@ module pk_plx_in_parse #(
       prs_wr            <= rec_ok;
       in_rec_ok         <= rec_ok;
       in_rec_err        <= rec_err;
-      in_sweep_end      <= (rec_ok && (end_prev || hd_sum_q)) || sweep_end_extra_q;
+      in_sweep_end      <= (rec_ok && (end_prev || hd_sum_q)) || sweep_end_extra_q || seq_stall_end;
       sweep_end_extra_q <= rec_ok && end_prev && hd_sum_q;
     end
   end
@@ -242,7 +243,6 @@ module pk_plx_in_parse #(
     if (!rst_n) begin
       prs_sum      <= 1'b0;
       prs_end_prev <= 1'b0;
-      prs_prev_bad <= 1'b0;
       prs_sum_bad  <= 1'b0;
       prs_seq      <= {PLX_SEQ_W{1'b0}};
       prs_az       <= {PLX_AZ_W{1'b0}};
@@ -253,7 +253,6 @@ module pk_plx_in_parse #(
     end else if (rec_ok) begin
       prs_sum      <= hd_sum_q;
       prs_end_prev <= end_prev;
-      prs_prev_bad <= last_sum_bad_q;
       prs_sum_bad  <= hd_sum_bad_q;
       prs_seq      <= bt_seq;
       prs_az       <= bt_az;

@@ -10,7 +10,6 @@ module pk_plx_in_seq #(
     hd_valid,
     hd_sum,
     hd_end_prev,
-    hd_prev_bad,
     hd_sum_bad,
     hd_seq,
     hd_az,
@@ -18,7 +17,9 @@ module pk_plx_in_seq #(
     hd_range,
     hd_level,
     hd_weight,
+    in_stalled,
     seq_pop,
+    seq_stall_end,
     csr_enable,
     csr_flush_req,
     csr_gap_r,
@@ -79,7 +80,6 @@ module pk_plx_in_seq #(
   input wire hd_valid;
   input wire hd_sum;
   input wire hd_end_prev;
-  input wire hd_prev_bad;
   input wire hd_sum_bad;
   input wire [PLX_SEQ_W-1:0] hd_seq;
   input wire [PLX_AZ_W-1:0] hd_az;
@@ -87,7 +87,9 @@ module pk_plx_in_seq #(
   input wire [PLX_RNG_W-1:0] hd_range;
   input wire [PLX_LVL_W-1:0] hd_level;
   input wire [PLX_LVL_W-1:0] hd_weight;
+  input wire in_stalled;
   output wire seq_pop;
+  output wire seq_stall_end;
   input wire csr_enable;
   input wire csr_flush_req;
   input wire [PLX_GAP_R_W-1:0] csr_gap_r;
@@ -126,7 +128,6 @@ module pk_plx_in_seq #(
   // ---------------------------------------------------------------------------
   reg [STATE_W-1:0] sq_state_q;
   reg sq_prev_done_q;  // the head's end of the previous sweep is handled
-  reg sq_fresh_q;  // next enabled sweep starts on an empty list, always set while disabled
   reg sq_first_q;  // no sweep started since reset
   reg sq_sweep_bad_q;  // sweep in progress is incomplete from its start
   reg [PLX_SEQ_W-1:0] sq_prev_seq_q;
@@ -149,9 +150,11 @@ module pk_plx_in_seq #(
   wire end_prev_go = in_progress && head_ends_prev && (!in_enabled || out_free);
   wire sum_go = in_progress && head_body && hd_sum && (!in_enabled || out_free);
   wire det_go = in_progress && head_body && !hd_sum && (!in_enabled || out_free);
-  wire sweep_done = end_prev_go || sum_go;
+  wire stall_go = in_progress && !hd_valid && in_stalled && flush_due && (!in_enabled || out_free);
+  wire sweep_done = end_prev_go || sum_go || stall_go;
 
-  assign seq_pop  = sum_go || det_go;
+  assign seq_pop = sum_go || det_go;
+  assign seq_stall_end = stall_go;
   assign in_sweep = (sq_state_q == SQ_SWEEP) || (sq_state_q == SQ_PASS);
 
   always @(posedge clk or negedge rst_n) begin
@@ -196,12 +199,11 @@ module pk_plx_in_seq #(
   end
 
   // ---------------------------------------------------------------------------
-  // Enable, fresh list and incomplete start
+  // Enable and incomplete start
   // ---------------------------------------------------------------------------
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       in_enabled     <= 1'b0;
-      sq_fresh_q     <= 1'b1;
       sq_first_q     <= 1'b1;
       sq_sweep_bad_q <= 1'b0;
       sq_prev_seq_q  <= {PLX_SEQ_W{1'b0}};
@@ -211,13 +213,9 @@ module pk_plx_in_seq #(
       sq_prev_seq_q  <= hd_seq;
       if (csr_enable) begin
         in_enabled <= 1'b1;
-        sq_fresh_q <= 1'b0;
       end
-    end else if ((sq_state_q == SQ_FLUSH) && asc_flush_done) begin
-      sq_fresh_q <= 1'b1;
-      if (!csr_enable) begin
-        in_enabled <= 1'b0;
-      end
+    end else if ((sq_state_q == SQ_FLUSH) && asc_flush_done && !csr_enable) begin
+      in_enabled <= 1'b0;
     end
   end
 
@@ -249,7 +247,7 @@ module pk_plx_in_seq #(
       in_sw_seq         <= hd_seq;
       in_sw_az          <= hd_az;
       in_sw_time        <= hd_time;
-      in_sw_elapsed     <= sq_fresh_q ? ONE_SWEEP : hd_seq - sq_prev_seq_q;
+      in_sw_elapsed     <= sq_first_q ? ONE_SWEEP : hd_seq - sq_prev_seq_q;
       in_cfg_gap_r      <= csr_gap_r;
       in_cfg_gap_az     <= csr_gap_az;
       in_cfg_split_drop <= csr_split_drop;
@@ -284,7 +282,7 @@ module pk_plx_in_seq #(
         in_incomplete <= 1'b0;
       end else if (send_end) begin
         in_kind       <= KIND_END;
-        in_incomplete <= sq_sweep_bad_q || (end_prev_go ? hd_prev_bad : hd_sum_bad);
+        in_incomplete <= sq_sweep_bad_q || !sum_go || hd_sum_bad;
       end else if (send_det) begin
         in_kind       <= KIND_DET;
         in_range      <= hd_range;

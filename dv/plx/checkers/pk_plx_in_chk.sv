@@ -35,7 +35,8 @@ module pk_plx_in_chk #(
     input logic [   15:0] hd_seq,
     input logic [    1:0] sq_state,
     input logic           sq_prev_done,
-    input logic           sq_fresh
+    input logic           in_stalled,
+    input logic           seq_stall_end
 );
 
   default clocking in_cb @(posedge clk);
@@ -108,9 +109,9 @@ module pk_plx_in_chk #(
   assert property (asc_flush_done |-> sq_state == SQ_FLUSH)
   else $error("flush done without a flush");
 
-  a_fresh_when_disabled :
-  assert property (!in_enabled |-> sq_fresh)
-  else $error("plots disabled but the next sweep would not start on an empty list");
+  a_stall_end_idle :
+  assert property (seq_stall_end |-> in_stalled && pf_empty && sq_state == SQ_SWEEP)
+  else $error("sweep ended by a stall while its records were still coming");
 
   // The parser and the sequencer agree on where sweeps end
   a_idle_head_starts :
@@ -133,6 +134,8 @@ module pk_plx_in_chk #(
   cover property (pf_full);
   c_item_stall :
   cover property (in_valid && !run_in_ready);
+  c_stall_end :
+  cover property (seq_stall_end);
 
 endmodule
 
@@ -145,5 +148,6 @@ bind pk_plx_in pk_plx_in_chk #(
     .hd_seq      (hd_seq),
     .sq_state    (u_seq.sq_state_q),
     .sq_prev_done(u_seq.sq_prev_done_q),
-    .sq_fresh    (u_seq.sq_fresh_q)
+    .in_stalled   (in_stalled),
+    .seq_stall_end(seq_stall_end)
 );
