@@ -12,6 +12,10 @@ RTL_F        := rtl/pk_cfar.f
 TOP          := pk_cfar
 SMALL_PARAMS := WIN_MAX=8 BUF_DEPTH=32
 
+PLX_F        := rtl/plx/pk_plx.f
+PLX_TOP      := pk_plx
+PLX_SIZES    := 256 8
+
 include tools/tools.mk
 include tools/flow.mk
 include dv/unit/log2/log2.mk
@@ -22,8 +26,13 @@ include dv/plx/plx.mk
 include dv/coverage/coverage.mk
 -include dv/formal/formal.mk
 include dv/stats/stats.mk
+include dv/plx/unit/in/in.mk
+include dv/plx/unit/run/run.mk
+include dv/plx/unit/asc/asc.mk
+include dv/plx/unit/fin/fin.mk
+include dv/plx/unit/csr/csr.mk
 
-.PHONY: check lint lint-verilator lint-slang test test-model elab mutants \
+.PHONY: check lint lint-verilator lint-slang test test-model test-plx-units elab mutants \
         mutants-draw mutants-equiv edge-far clean
 
 # -----------------------------------------------------------------------------
@@ -43,10 +52,14 @@ lint-verilator:
 	$(VERILATOR) --lint-only -Wall -f $(RTL_F) --top-module $(TOP)
 	$(VERILATOR) --lint-only -Wall -f $(RTL_F) --top-module $(TOP) \
 	    $(addprefix -G,$(SMALL_PARAMS))
+	$(foreach size,$(PLX_SIZES),$(VERILATOR) --lint-only -Wall -f $(PLX_F) \
+	    --top-module $(PLX_TOP) -GPLOT_MAX=$(size) &&) true
 
 lint-slang:
 	$(SLANG) -q -f $(RTL_F) --top $(TOP)
 	$(SLANG) -q -f $(RTL_F) --top $(TOP) $(addprefix -G,$(SMALL_PARAMS))
+	$(foreach size,$(PLX_SIZES),$(SLANG) -q -f $(PLX_F) --top $(PLX_TOP) \
+	    -GPLOT_MAX=$(size) &&) true
 
 # -----------------------------------------------------------------------------
 # Elaboration check of the whole design
@@ -55,15 +68,21 @@ elab:
 	@$(SYNTH_TOOL_CHECK) || { echo "elab: synthesis tool missing"; exit 1; }
 	$(call elab_run,$(TOP),-f $(RTL_F))
 	$(call elab_run,$(TOP),-f $(RTL_F),$(addprefix -G ,$(SMALL_PARAMS)))
+	$(call elab_run,$(PLX_TOP),-f $(PLX_F),-G PLOT_MAX=256)
+	$(call elab_run,$(PLX_TOP),-f $(PLX_F),-G PLOT_MAX=8)
 
 # -----------------------------------------------------------------------------
 # Tests
 # -----------------------------------------------------------------------------
-test: test-model test-log2 test-rank test-cen test-top timing
+PLX_UNIT_TESTS := test-plx-in test-plx-run test-plx-asc test-plx-fin test-plx-csr
+
+test: test-model test-log2 test-rank test-cen test-top timing test-plx-units test-plx
 	@echo "test: all test targets passed"
 
 test-model:
 	$(PYTHON) -m pytest -q dv/model/tests
+
+test-plx-units: $(PLX_UNIT_TESTS)
 
 # -----------------------------------------------------------------------------
 # False alarms cell by cell across the paper's clutter edge, EXC and GO
