@@ -65,6 +65,7 @@ module pk_plx_fin #(
   localparam CQ_FLAGS_LSB = CQ_SWEEPS_LSB + PLX_MIN_SWEEPS_W;
   localparam CQ_W = CQ_FLAGS_LSB + PLX_PFLAGS_W;
   localparam CQ_PTR_W = $clog2(PLX_CLOSE_DEPTH);
+  localparam [CQ_PTR_W:0] CQ_FULL = PLX_CLOSE_DEPTH[CQ_PTR_W:0];
 
   // ---------------------------------------------------------------------------
   // Sizes and states
@@ -130,8 +131,10 @@ module pk_plx_fin #(
   wire [CQ_W-1:0] cq_wdata;
   wire [CQ_W-1:0] cq_rdata;
 
-  assign fin_cq_full = (cq_wr_ptr[CQ_PTR_W] != cq_rd_ptr[CQ_PTR_W]) &&
-      (cq_wr_ptr[CQ_PTR_W-1:0] == cq_rd_ptr[CQ_PTR_W-1:0]);
+  // An entry stays counted until its id is accepted, so that a close can
+  // never take the entry of an id that is not yet back in the pool.
+  wire [CQ_PTR_W:0] cq_used = cq_wr_ptr - cq_rd_ptr;
+  assign fin_cq_full = (cq_used == CQ_FULL) || ((cq_used == CQ_FULL - 1'b1) && fin_id_free);
 
   assign cq_wdata[CQ_ID_LSB+:PLX_ID_W] = asc_cq_id;
   assign cq_wdata[CQ_LOST_LSB+:PLX_LOST_W] = asc_cq_lost;

@@ -51,11 +51,11 @@ module pk_plx_fin_chk #(
   else $error("close queue written while full");
 
   a_cq_occupancy :
-  assert property (chk_occupancy <= PLOT_MAX)
+  assert property ((chk_occupancy + fin_id_free) <= PLOT_MAX)
   else $error("close queue holds %0d entries", chk_occupancy);
 
   a_cq_full_flag :
-  assert property (fin_cq_full == (chk_occupancy == PLOT_MAX))
+  assert property (fin_cq_full == ((chk_occupancy + fin_id_free) == PLOT_MAX))
   else $error("full flag disagrees with the occupancy");
 
   a_cq_take_nonempty :
