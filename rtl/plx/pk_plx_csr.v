@@ -197,9 +197,8 @@ module pk_plx_csr #(
   // ---------------------------------------------------------------------------
   // Control
   // ---------------------------------------------------------------------------
-  // A FLUSH write while a flush is pending has no effect, so the pending
-  // flush's end clears it. A write in the cycle a flush ends with none
-  // pending is a new request.
+  // Every flush end clears the pending request, and a FLUSH write in that
+  // same cycle is a new request that runs a second flush.
   wire wr_flush = wr_ctrl && pwdata[PLX_CTRL_FLUSH];
   reg  csr_flush_run;
 
@@ -211,10 +210,8 @@ module pk_plx_csr #(
       if (wr_ctrl) begin
         csr_enable <= pwdata[PLX_CTRL_ENABLE];
       end
-      if (csr_flush_req) begin
-        if (asc_flush_done) begin
-          csr_flush_req <= 1'b0;
-        end
+      if (asc_flush_done) begin
+        csr_flush_req <= wr_flush;
       end else if (wr_flush) begin
         csr_flush_req <= 1'b1;
       end

@@ -14,6 +14,7 @@ module pk_plx_csr_chk (
     input logic        pready,
     input logic        pslverr,
     input logic        apb_wr,
+    input logic        wr_flush,
     input logic        csr_enable,
     input logic        csr_flush_req,
     input logic [ 7:0] csr_ext_r,
@@ -80,8 +81,12 @@ module pk_plx_csr_chk (
   else $error("FLUSH cleared before its flush ended");
 
   a_flush_cleared :
-  assert property (csr_flush_req && asc_flush_done |=> !csr_flush_req)
+  assert property (asc_flush_done && !wr_flush |=> !csr_flush_req)
   else $error("FLUSH still pending after its flush ended");
+
+  a_flush_rerequest :
+  assert property (asc_flush_done && wr_flush |=> csr_flush_req)
+  else $error("FLUSH written as a flush ended was lost");
 
   // ---------------------------------------------------------------------------
   // Interrupt
@@ -97,6 +102,8 @@ module pk_plx_csr_chk (
   cover property (pslverr);
   c_flush_request :
   cover property ($rose(csr_flush_req));
+  c_flush_rerequest :
+  cover property (asc_flush_done && wr_flush);
   c_irq :
   cover property ($rose(irq));
   c_enable :

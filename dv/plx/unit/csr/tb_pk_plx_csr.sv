@@ -260,6 +260,23 @@ module tb #(
     expect_write(PLX_REG_IRQ_STATUS, 32'hFFFF_FFFF, 0);
     expect_read(PLX_REG_IRQ_STATUS, 32'h0);
 
+    // a FLUSH write in the cycle a flush ends is a new request
+    expect_write(PLX_REG_CTRL, 32'h3, 0);
+    fork
+      expect_write(PLX_REG_CTRL, 32'h3, 0);
+      begin
+        @(negedge clk);
+        @(negedge clk);
+        asc_flush_done = 1'b1;
+        @(negedge clk);
+        asc_flush_done = 1'b0;
+      end
+    join
+    expect_read(PLX_REG_CTRL, 32'h3);
+    pulse(asc_flush_done);
+    expect_read(PLX_REG_CTRL, 32'h1);
+    expect_write(PLX_REG_IRQ_STATUS, 32'hFFFF_FFFF, 0);
+
     // a flush run for a cleared ENABLE shows in STATUS.FLUSHING alone
     pulse(in_flush);
     expect_read(PLX_REG_STATUS, 32'h3);
