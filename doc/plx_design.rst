@@ -58,8 +58,8 @@ bank 0, 1                                           pk_plx_run, other bank
                                                     written by the pass
 Plot store       2 PLOT_MAX      377    pk_plx_asc  Pass first, pk_plx_fin
                                                     in free cycles
-Free-id FIFO     2 PLOT_MAX      9      pk_plx_asc  One access, head
-                                                    prefetched
+Free-id spill    2 PLOT_MAX      9      pk_plx_asc  One access, spill or
+                                                    refill of the id pool
 Close queue      PLOT_MAX        46     pk_plx_fin  Push first, pop in free
                                                     cycles
 ===============  ==============  =====  ==========  =======================
@@ -72,32 +72,33 @@ the peak level, range, azimuth and trigger time, the valley flag and level,
 and the flags. A close queue entry holds the id, the lost count, MIN_CELLS,
 MIN_SWEEPS and the flags to add (FLUSHED and the lazy INCOMPLETE).
 
-The free-id FIFO starts full by counting. After reset its head comes from a
+The free ids are held in a pool of PLX_ID_POOL (8) flops in front of a
+spill RAM of 2 PLOT_MAX entries. After reset the pool is filled from a
 counter over 0 .. 2 PLOT_MAX - 1, and the RAM is read only once ids have
-been returned to it, so it needs no initialisation.
+been spilled to it, so it needs no initialisation. An allocation takes the
+id at the top of the pool.
 
 Ids come back from two places. The pass returns the id left over by a merge
-and the id of a close dropped at a full queue, and the report unit returns
-the id of every plot it takes from the queue. Both enter a return buffer of
-PLX_RET_DEPTH (2) entries. The buffer takes a pass return in every cycle and
-a report return in any cycle that it starts with at most one id, which
-``asc_id_ready`` shows. In every cycle in which it holds an id it passes the
-oldest one on, to an allocation, to an empty head or otherwise to the RAM.
-It therefore never holds more than two. An allocation takes the oldest
-buffered id, or the head when the buffer is empty. The RAM is written only
-while the head is full and is read to refill the head, so the head is empty
-only while the RAM is empty and a refill keeps pace with one allocation per
-cycle.
+and the id of a close dropped at a full queue, at most one per cycle, and
+the pool takes it in the cycle in which it is freed. The report unit returns
+the id of every plot it takes from the queue, and the pool accepts it
+(``asc_id_ready``) while it will hold at most five ids after the cycle. The
+pool spills its top id to the RAM when it holds six or more and no
+allocation is made, and it reads the RAM back when it holds fewer than four,
+counting a read in flight. The RAM therefore sees at most one access per
+cycle, the pool never holds more than eight ids, and a refill keeps pace
+with one allocation per cycle, so the pool is empty only while the RAM is
+empty and the counter has finished.
 
 No allocation finds the free ids exhausted. Rule 7 allocates only while at
 most PLOT_MAX - 1 plots are open, counting every close and merge earlier in
 the pass. The close queue holds at most PLOT_MAX ids, because it counts an
 entry as used until the report unit's return of that entry's id has been
-accepted. Every other id of the 2 PLOT_MAX is in the return buffer, at the
-head or in the RAM, and the pass puts an id into the buffer in the cycle in
-which it frees it. At least one id is therefore free at every allocation,
-and it is in the buffer or at the head. The pass has no path for a missing
-id, and an assertion checks that one is always there.
+accepted. Every other id of the 2 PLOT_MAX is in the pool or the RAM,
+because the pass puts an id into the pool in the cycle in which it frees it.
+At least one id is therefore free at every allocation, and it is in the
+pool. The pass has no path for a missing id, and an assertion checks that
+one is always there.
 
 3 Rates
 =======
@@ -298,8 +299,8 @@ asc_st_rvalid          1      out   Store entry valid, one cycle after grant
 asc_st_rdata           377    out   Store entry
 fin_id_free            1      in    Return an id
 fin_id                 9      in    Id returned
-asc_id_ready           1      out   Id accepted, high while the return
-                                    buffer holds at most one id
+asc_id_ready           1      out   Id accepted, high while the pool will
+                                    hold at most five ids
 asc_open               13     out   Open plots
 asc_plot_full          1      out   Pulse, a plot was not started
 asc_dropped            1      out   Pulse, a close was dropped
@@ -419,8 +420,8 @@ irq                    1      out   Interrupt
 Each handshake carries a stability assertion. The units also assert that the
 old list is read in ascending lo with disjoint intervals, that boundary
 positions rise within a bank, that no id is allocated twice or returned
-while free, that a free id is there at every allocation, that the return
-buffer never holds more than two ids, that the close queue and input FIFO
+while free, that a free id is there at every allocation, that the id
+pool never holds more than eight ids, that the close queue and input FIFO
 never push when full, that the run builder takes no DET while
 ``asc_bq_loaded`` is low, and that the open count equals the entries written
 by the last pass.

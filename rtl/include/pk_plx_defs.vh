@@ -15,7 +15,7 @@ localparam PLX_PLOT_MAX_MAX       = 2048;
 localparam PLX_CFAR_BURST         = 20;         // detection FIFO plus summary queue of pk_cfar
 localparam PLX_FIN_HELD           = 2;          // plots held past the close queue
 localparam PLX_STALL_CYCLES       = 65536;      // idle input cycles before an open sweep stalls
-localparam PLX_RET_DEPTH          = 2;          // id return buffer
+localparam PLX_ID_POOL            = 8;          // free ids held in flops
 
 // -----------------------------------------------------------------------------
 // Field widths

@@ -25,7 +25,7 @@ module pk_plx_asc_ids #(
   localparam IDS = 2 * PLOT_MAX;
   localparam RAM_AW = $clog2(IDS);
   localparam PTR_W = RAM_AW + 1;
-  localparam POOL = 8;
+  localparam POOL = PLX_ID_POOL;
   localparam POOL_W = 4;
   localparam SLOT_W = 3;
   localparam [POOL_W-1:0] POOL_SPILL = 4'd6;
