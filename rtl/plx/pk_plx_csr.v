@@ -86,7 +86,7 @@ module pk_plx_csr #(
   input wire [2:0] pprot;
   /* verilator lint_on UNUSEDSIGNAL */
   output reg [DW-1:0] prdata;
-  output reg pready;
+  output wire pready;
   output reg pslverr;
   output reg csr_enable;
   output reg csr_flush_req;
@@ -176,13 +176,15 @@ module pk_plx_csr #(
   wire apb_wr = apb_done && pwrite && !pslverr;
   reg [DW-1:0] apb_rd_data;
 
+  // pready follows the synchronized reset, so that an access is taken in
+  // the first cycle out of reset, together with the first input beat.
+  assign pready = rst_n;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pready  <= 1'b0;
       pslverr <= 1'b0;
       prdata  <= {DW{1'b0}};
     end else begin
-      pready  <= 1'b1;
       pslverr <= apb_capture && apb_err;
       if (apb_capture) begin
         prdata <= (pwrite || apb_unmapped) ? {DW{1'b0}} : apb_rd_data;

@@ -75,7 +75,7 @@ module pk_plx_in #(
   input wire clk;
   input wire rst_n;
   input wire s_axis_tvalid;
-  output reg s_axis_tready;
+  output wire s_axis_tready;
   input wire [PLX_AXIS_W-1:0] s_axis_tdata;
   input wire s_axis_tlast;
   input wire csr_enable;
@@ -209,13 +209,19 @@ module pk_plx_in #(
   // Ready while the RAM has room for every record already past the port
   wire [COUNT_W-1:0] fifo_claimed = {1'b0, fifo_count} + {{(COUNT_W - 2) {1'b0}}, prs_inflight};
 
+  // The ready follows the synchronized reset, so that a beat is taken in the
+  // first cycle out of reset.
+  reg fifo_full_q;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s_axis_tready <= 1'b0;
+      fifo_full_q <= 1'b0;
     end else begin
-      s_axis_tready <= (fifo_claimed < IN_DEPTH);
+      fifo_full_q <= (fifo_claimed >= IN_DEPTH);
     end
   end
+
+  assign s_axis_tready = rst_n && !fifo_full_q;
 
   // ---------------------------------------------------------------------------
   // Prefetch buffer
