@@ -31,9 +31,9 @@ PLX_SIMS         ?= verilator sim
 PLX_SEED         ?= 1
 PLX_JOBS         ?= 2
 PLX_CASES        ?= $(shell $(PYTHON) $(PLX_GEN) list)
-PLX_RESET_CASES  ?= sticky_cut extended_targets
-PLX_RANDOM_CASES ?= sticky_cut merge_late
-PLX_SINK_CASES   ?= extended_targets split_pair overflow_merged
+PLX_RESET_CASES  ?= plx_sticky_cut plx_extended_targets
+PLX_RANDOM_CASES ?= plx_sticky_cut plx_merge_late
+PLX_SINK_CASES   ?= plx_extended_targets plx_split_pair plx_overflow_merged
 PLX_SINK_PCT     ?= 60
 PLX_CHAIN_CASES  ?= smoke_ca ca_family
 
@@ -55,9 +55,11 @@ $(PLX_OUT)/vl_p%/Vtb_plx: $(PLX_SOURCES)
 	    --x-initial unique -o Vtb_plx >$(PLX_OUT)/vl_p$*.log 2>&1 \
 	    || { tail -n 20 $(PLX_OUT)/vl_p$*.log; exit 1; }
 
+# Both file lists carry the shared wrappers in rtl/common, so the chain
+# waives their second declaration.
 $(PLX_OUT)/vl_chain/Vtb_chain: $(PLX_CHAIN_SOURCES)
 	@mkdir -p $(PLX_OUT)
-	$(PLX_VERILATOR) $(PLX_VLT_WAIVE) -Mdir $(PLX_OUT)/vl_chain $(PLX_EXTRA) -f $(CFAR_RTL_F) \
+	$(PLX_VERILATOR) $(PLX_VLT_WAIVE) -Wno-MODDUP -Mdir $(PLX_OUT)/vl_chain $(PLX_EXTRA) -f $(CFAR_RTL_F) \
 	    -f $(PLX_RTL_F) -f $(PLX_TB_DIR)/tb_chain.f --top-module tb_chain --x-assign unique \
 	    --x-initial unique -o Vtb_chain >$(PLX_OUT)/vl_chain.log 2>&1 \
 	    || { tail -n 20 $(PLX_OUT)/vl_chain.log; exit 1; }
