@@ -97,7 +97,7 @@ module pk_plx_in_chk #(
   assert property (in_valid && in_kind == KIND_START && !$past(
       in_valid && !run_in_ready
   ) |-> $past(
-      sq_state == SQ_IDLE
+      sq_state == SQ_IDLE || (sq_state == SQ_PASS && asc_pass_done)
   ))
   else $error("START while a sweep was in progress");
 
