@@ -85,9 +85,9 @@ module pk_plx_csr #(
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [2:0] pprot;
   /* verilator lint_on UNUSEDSIGNAL */
-  output reg [DW-1:0] prdata;
+  output wire [DW-1:0] prdata;
   output wire pready;
-  output reg pslverr;
+  output wire pslverr;
   output reg csr_enable;
   output reg csr_flush_req;
   output reg [PLX_GAP_R_W-1:0] csr_gap_r;
@@ -180,17 +180,30 @@ module pk_plx_csr #(
   // the first cycle out of reset, together with the first input beat.
   assign pready = rst_n;
 
+  reg [DW-1:0] apb_rd_q;
+  reg apb_err_q;
+  reg apb_held_q;
+  wire [DW-1:0] apb_rd_now = (pwrite || apb_unmapped) ? {DW{1'b0}} : apb_rd_data;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pslverr <= 1'b0;
-      prdata  <= {DW{1'b0}};
+      apb_held_q <= 1'b0;
+      apb_err_q  <= 1'b0;
+      apb_rd_q   <= {DW{1'b0}};
     end else begin
-      pslverr <= apb_capture && apb_err;
+      apb_held_q <= apb_capture;
+      apb_err_q  <= apb_capture && apb_err;
       if (apb_capture) begin
-        prdata <= (pwrite || apb_unmapped) ? {DW{1'b0}} : apb_rd_data;
+        apb_rd_q <= apb_rd_now;
       end
     end
   end
+
+  // An access whose setup cycle fell in reset completes in the first cycle
+  // out of it without a captured value, so that one access is answered from
+  // the decode directly.
+  assign prdata  = apb_held_q ? apb_rd_q : apb_rd_now;
+  assign pslverr = apb_held_q ? apb_err_q : (apb_done && apb_err);
 
   wire wr_ctrl = apb_wr && (paddr == PLX_REG_CTRL);
   wire wr_irq_status = apb_wr && (paddr == PLX_REG_IRQ_STATUS);
