@@ -138,9 +138,14 @@ plx-one:
 # -----------------------------------------------------------------------------
 plx_check_sim = $(if $(filter sim,$(PLX_SIMS)),$(if $(sim_run),,$(error sim_run is not defined, include the tools make file)))
 
+# A case listed in the known failures must fail in at least one of its runs,
+# and any other failing case fails the target.
+PLX_KNOWN := dv/plx/known_failures.txt
+
 test-plx: plx-build
 	$(plx_check_sim)
-	@mkdir -p $(PLX_LOG_DIR); \
+	@test -f $(PLX_KNOWN) || { echo "test-plx: $(PLX_KNOWN) missing"; exit 1; }; \
+	mkdir -p $(PLX_LOG_DIR); \
 	runs=$(PLX_OUT)/runs.txt; results=$(PLX_OUT)/results.txt; \
 	: >$$runs; \
 	for s in $(PLX_SIMS); do \
@@ -154,8 +159,24 @@ test-plx: plx-build
 	    <$$runs >$$results 2>$(PLX_OUT)/xargs.err; \
 	cat $$results; \
 	total=$$(wc -l <$$runs); passed=$$(grep -c '^PASS ' $$results); \
+	status=0; \
+	[ $$(wc -l <$$results) -eq $$total ] || { echo "test-plx: $$(wc -l <$$results) results for $$total runs"; status=1; }; \
+	known=$$(grep -v '^#' $(PLX_KNOWN) | awk 'NF { print $$1 }'); \
+	for c in $$(awk '$$1 != "PASS" { print $$4 }' $$results | sort -u); do \
+	    if echo "$$known" | grep -qx "$$c"; then \
+	        echo "known failure: $$(grep "^$$c " $(PLX_KNOWN))"; \
+	    else \
+	        echo "unexpected failure: $$c"; status=1; \
+	    fi; \
+	done; \
+	for c in $$known; do \
+	    if awk -v c=$$c '$$4 == c' $$results | grep -q . && \
+	        ! awk -v c=$$c '$$4 == c && $$1 != "PASS"' $$results | grep -q .; then \
+	        echo "listed as a known failure but passes: $$c"; status=1; \
+	    fi; \
+	done; \
 	echo "test-plx: $$passed of $$total runs passed"; \
-	[ $$passed -eq $$total ]
+	exit $$status
 
 # make test-plx-case CASE=name [TEST=case|reset|chain] [PLX_INIT=_random] [PLX_SIMS=sim]
 plx_sub = $(MAKE) -f $(firstword $(MAKEFILE_LIST)) --no-print-directory
