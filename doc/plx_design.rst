@@ -390,7 +390,12 @@ and drives the configuration and CTRL fields to ``pk_plx_in``. FLUSH pending
 clears on ``asc_flush_done`` unless FLUSH is written with 1 in the same
 cycle, which leaves it set for a second flush. The event pulses of the other
 units increment the counters and set IRQ_STATUS bits, and ``irq`` is
-registered. The ports are listed in the table below.
+registered. ``pready`` is the synchronized reset itself, and
+``s_axis_tready`` of ``pk_plx_in`` is gated by it, so both rise in the first
+cycle in which the units are out of reset. Read data and the error are
+registered in the setup cycle. An access whose setup cycle fell in reset has
+no registered value, and it is answered from the decode in its access
+cycle. The ports are listed in the table below.
 
 =====================  =====  ====  =========================================
 Port                   Width  Dir   Description
