@@ -116,7 +116,6 @@ module pk_plx_asc_chk #(
   // Shadow of every id: set while the id is free.
   logic [IDS-1:0] chk_free;
   logic [IDS-1:0] chk_free_next;
-  logic [PLX_ID_W:0] chk_counted;
   logic chk_dup;
 
   always_comb begin
@@ -150,6 +149,116 @@ module pk_plx_asc_chk #(
   a_id_unique :
   assert property (!chk_dup)
   else $error("id allocated while in use or returned while free");
+
+  // Owner of every id, as the formal harness keeps it
+  localparam [1:0] OWN_FREE = 2'd0;
+  localparam [1:0] OWN_OPEN = 2'd1;
+  localparam [1:0] OWN_CLOSED = 2'd2;
+  localparam RAM_AW = $clog2(IDS);
+
+  logic [1:0] chk_own[IDS];
+  logic [PLX_ID_W:0] chk_open_cnt;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int id = 0; id < IDS; id++) chk_own[id] <= OWN_FREE;
+    end else begin
+      if (pk_plx_asc.fin_id_free && pk_plx_asc.asc_id_ready) chk_own[pk_plx_asc.fin_id] <= OWN_FREE;
+      if (pk_plx_asc.merge_free) chk_own[pk_plx_asc.merge_free_id] <= OWN_FREE;
+      if (pk_plx_asc.asc_dropped) chk_own[pk_plx_asc.close_id] <= OWN_FREE;
+      if (pk_plx_asc.asc_cq_push) chk_own[pk_plx_asc.close_id] <= OWN_CLOSED;
+      if (pk_plx_asc.id_alloc) chk_own[pk_plx_asc.id_alloc_id] <= OWN_OPEN;
+    end
+  end
+
+  always_comb begin
+    chk_open_cnt = '0;
+    for (int id = 0; id < IDS; id++) chk_open_cnt += (chk_own[id] == OWN_OPEN);
+  end
+
+  // Places of free ids (pool, spill RAM, RAM read, reset count) and of open
+  // ids between passes (current list bank)
+  logic [PLX_ID_W-1:0] chk_spill[IDS];
+  logic [PLX_ID_W-1:0] chk_list_id[2][PLOT_MAX];
+  logic [RAM_AW:0] chk_spill_used;
+  logic [RAM_AW-1:0] chk_spill_last;
+  logic [2:0] chk_free_places[IDS];
+  logic [2:0] chk_list_places[IDS];
+
+  always_ff @(posedge clk) begin
+    if (pk_plx_asc.u_ids.ids_spill) begin
+      chk_spill[pk_plx_asc.u_ids.ids_wr_ptr_q[RAM_AW-1:0]] <= pk_plx_asc.u_ids.ids_top;
+    end
+    if (pk_plx_asc.lst_we0) begin
+      chk_list_id[0][pk_plx_asc.lst_wr_addr] <= pk_plx_asc.list_wr_data[PLX_ID_W-1:0];
+    end
+    if (pk_plx_asc.lst_we1) begin
+      chk_list_id[1][pk_plx_asc.lst_wr_addr] <= pk_plx_asc.list_wr_data[PLX_ID_W-1:0];
+    end
+  end
+
+  assign chk_spill_used = pk_plx_asc.u_ids.ids_wr_ptr_q - pk_plx_asc.u_ids.ids_rd_ptr_q;
+  assign chk_spill_last = pk_plx_asc.u_ids.ids_rd_ptr_q[RAM_AW-1:0] - 1'b1;
+
+  // Each place adds one to the count of the id it holds.
+  always_comb begin
+    for (int id = 0; id < IDS; id++) begin
+      chk_free_places[id] = '0;
+      chk_list_places[id] = '0;
+    end
+    for (int slot = 0; slot < 8; slot++) begin
+      if (slot < pk_plx_asc.u_ids.ids_cnt_q) begin
+        chk_free_places[pk_plx_asc.u_ids.ids_pool_q[slot]] += 1'b1;
+      end
+    end
+    for (int addr = 0; addr < IDS; addr++) begin
+      if (RAM_AW'(addr - pk_plx_asc.u_ids.ids_rd_ptr_q) < chk_spill_used) begin
+        chk_free_places[chk_spill[addr]] += 1'b1;
+      end
+    end
+    if (pk_plx_asc.u_ids.ids_inflight_q) chk_free_places[chk_spill[chk_spill_last]] += 1'b1;
+    if (pk_plx_asc.u_ids.ids_counting) begin
+      for (int id = 0; id < IDS; id++) begin
+        if (id >= pk_plx_asc.u_ids.ids_count_q) chk_free_places[id] += 1'b1;
+      end
+    end
+    for (int addr = 0; addr < PLOT_MAX; addr++) begin
+      if (addr < pk_plx_asc.asc_lst_cnt_q) begin
+        chk_list_places[chk_list_id[pk_plx_asc.asc_lst_cur_q][addr]] += 1'b1;
+      end
+    end
+  end
+
+  a_alloc_free :
+  assert property (pk_plx_asc.id_alloc |-> chk_own[pk_plx_asc.id_alloc_id] == OWN_FREE)
+  else $error("id %0d allocated while not free", pk_plx_asc.id_alloc_id);
+
+  a_close_open :
+  assert property (pk_plx_asc.close_req |-> chk_own[pk_plx_asc.close_id] == OWN_OPEN)
+  else $error("id %0d closed while not open", pk_plx_asc.close_id);
+
+  a_merge_open :
+  assert property (pk_plx_asc.merge_free |-> chk_own[pk_plx_asc.merge_free_id] == OWN_OPEN)
+  else $error("merged id %0d freed while not open", pk_plx_asc.merge_free_id);
+
+  a_spill_bound :
+  assert property (chk_spill_used <= IDS)
+  else $error("spilled ids exceed the id count");
+
+  a_open_owned :
+  assert property (pk_plx_asc.asc_idle |-> pk_plx_asc.asc_open == chk_open_cnt)
+  else $error("open count differs from the open ids");
+
+  for (genvar id = 0; id < IDS; id++) begin : g_place
+    a_free_place :
+    assert property (chk_free_places[id] == ((chk_own[id] == OWN_FREE) ? 3'd1 : 3'd0))
+    else $error("free id %0d held in %0d places", id, chk_free_places[id]);
+
+    a_open_place :
+    assert property (pk_plx_asc.asc_idle |->
+                     chk_list_places[id] == ((chk_own[id] == OWN_OPEN) ? 3'd1 : 3'd0))
+    else $error("open id %0d held in %0d list entries", id, chk_list_places[id]);
+  end
 
   // ---------------------------------------------------------------------------
   // Lists and boundaries
@@ -194,6 +303,42 @@ module pk_plx_asc_chk #(
   assert property (pk_plx_asc.lh_valid |-> chk_head_lo <= chk_head_hi)
   else $error("list entry with lo above hi");
 
+  // New list, as it is written
+  logic chk_wr_valid;
+  logic [PLX_RNG_W-1:0] chk_wr_last_hi;
+  logic [PLX_RNG_W-1:0] chk_wr_lo;
+  logic [PLX_RNG_W-1:0] chk_wr_hi;
+  logic [PLX_RNG_W-1:0] chk_wr_bpos;
+
+  assign chk_wr_lo   = pk_plx_asc.list_wr_data[PLX_LE_LO_LSB+:PLX_RNG_W];
+  assign chk_wr_hi   = pk_plx_asc.list_wr_data[PLX_LE_HI_LSB+:PLX_RNG_W];
+  assign chk_wr_bpos = pk_plx_asc.list_wr_data[PLX_LE_BPOS_LSB+:PLX_RNG_W];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_wr_valid   <= 1'b0;
+      chk_wr_last_hi <= '0;
+    end else if (pk_plx_asc.pass_start) begin
+      chk_wr_valid <= 1'b0;
+    end else if (pk_plx_asc.list_wr) begin
+      chk_wr_valid   <= 1'b1;
+      chk_wr_last_hi <= chk_wr_hi;
+    end
+  end
+
+  a_list_wr_interval :
+  assert property (pk_plx_asc.list_wr |-> chk_wr_lo <= chk_wr_hi)
+  else $error("list entry written with lo above hi");
+
+  a_list_wr_order :
+  assert property (pk_plx_asc.list_wr && chk_wr_valid |-> chk_wr_lo > chk_wr_last_hi)
+  else $error("new list not written in ascending disjoint intervals");
+
+  a_list_wr_bnd :
+  assert property (pk_plx_asc.list_wr && pk_plx_asc.list_wr_data[PLX_LE_BVALID] |->
+                   chk_wr_bpos >= chk_wr_hi)
+  else $error("boundary kept below its plot");
+
   a_bq_order :
   assert property (pk_plx_asc.bq_wr && chk_bq_valid |->
                    pk_plx_asc.bq_wr_data[PLX_RNG_W-1:0] > chk_last_bq)
@@ -210,6 +355,61 @@ module pk_plx_asc_chk #(
   a_flush_empty :
   assert property (pk_plx_asc.asc_flush_done |-> pk_plx_asc.asc_open == '0)
   else $error("plots left open after a flush");
+
+  // ---------------------------------------------------------------------------
+  // Cells
+  // ---------------------------------------------------------------------------
+  // Cells taken in runs equal, between passes, the cells of the open plots
+  // plus those closed, dropped at the close queue or lost at PLOT_MAX.
+  localparam SUM_W = 32;
+
+  logic [SUM_W-1:0] chk_cells[IDS];
+  logic [SUM_W-1:0] chk_cells_in;
+  logic [SUM_W-1:0] chk_cells_closed;
+  logic [SUM_W-1:0] chk_cells_dropped;
+  logic [SUM_W-1:0] chk_cells_full;
+  logic [SUM_W-1:0] chk_cells_open;
+  logic [SUM_W-1:0] chk_close_cells;
+  logic [SUM_W-1:0] chk_wr_cells;
+
+  assign chk_wr_cells = SUM_W'(pk_plx_asc.st_wr_data[PLX_ST_N_LSB+:PLX_CNT_W]);
+  assign chk_close_cells = (pk_plx_asc.st_wr && pk_plx_asc.st_wr_id == pk_plx_asc.close_id) ?
+      chk_wr_cells : chk_cells[pk_plx_asc.close_id];
+
+  always_comb begin
+    chk_cells_open = '0;
+    for (int id = 0; id < IDS; id++) begin
+      if (chk_own[id] == OWN_OPEN) chk_cells_open += chk_cells[id];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pk_plx_asc.st_wr) chk_cells[pk_plx_asc.st_wr_id] <= chk_wr_cells;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_cells_in      <= '0;
+      chk_cells_closed  <= '0;
+      chk_cells_dropped <= '0;
+      chk_cells_full    <= '0;
+    end else begin
+      if (pk_plx_asc.run_valid && pk_plx_asc.asc_run_ready && pk_plx_asc.run_kind == 2'd1) begin
+        chk_cells_in <= chk_cells_in + SUM_W'(pk_plx_asc.run_cells);
+      end
+      if (pk_plx_asc.asc_cq_push) chk_cells_closed <= chk_cells_closed + chk_close_cells;
+      if (pk_plx_asc.asc_dropped) chk_cells_dropped <= chk_cells_dropped + chk_close_cells;
+      if (pk_plx_asc.asc_plot_full) begin
+        chk_cells_full <= chk_cells_full + SUM_W'(pk_plx_asc.u_end.f_rn_s6);
+      end
+    end
+  end
+
+  a_cells :
+  assert property (pk_plx_asc.asc_idle |->
+                   chk_cells_in == chk_cells_open + chk_cells_closed + chk_cells_dropped + chk_cells_full)
+  else $error("cells lost or counted twice: %0d in, %0d open, %0d closed, %0d dropped, %0d lost",
+              chk_cells_in, chk_cells_open, chk_cells_closed, chk_cells_dropped, chk_cells_full);
 
 endmodule
 
