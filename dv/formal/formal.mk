@@ -11,6 +11,7 @@
 #   detector          N = 8, sweep buffer of 32 cells (L = 24 to 32)
 #   ingest            sweep buffer of 8 cells (L = 4 to 8), M = 1 to 16
 #   report            N = 8, detection FIFO of 4 records, summary queue of 2
+#   plx               PLOT_MAX = 8, association unit alone
 
 FORMAL_DIR   ?= $(BUILD_DIR)/formal
 FORMAL_JOBS  ?= 8
@@ -18,6 +19,7 @@ FORMAL_PROVE := sh dv/formal/prove.sh
 FORMAL_SBY   := dv/formal
 
 -include dv/formal/rank/rank_formal.mk
+-include dv/formal/plx/plx_formal.mk
 
 .PHONY: formal formal-all formal-detector formal-no-loss formal-ingest formal-report \
         formal-detector-schedule formal-detector-schedule-cover formal-detector-pipeline \
@@ -29,7 +31,7 @@ formal:
 	@$(MAKE) --no-print-directory -j$(FORMAL_JOBS) formal-all
 	@echo "formal: all proofs passed"
 
-formal-all: formal-rank formal-detector formal-ingest formal-report
+formal-all: formal-rank formal-detector formal-ingest formal-report formal-plx-all
 
 # -----------------------------------------------------------------------------
 # Detector chain: no cell lost or duplicated, CUT level
