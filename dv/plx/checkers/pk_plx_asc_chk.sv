@@ -182,8 +182,8 @@ module pk_plx_asc_chk #(
   logic [PLX_ID_W-1:0] chk_list_id[2][PLOT_MAX];
   logic [RAM_AW:0] chk_spill_used;
   logic [RAM_AW-1:0] chk_spill_last;
-  logic [2:0] chk_free_places[IDS];
-  logic [2:0] chk_list_places[IDS];
+  logic [PLX_ID_W+1:0] chk_free_places[IDS];
+  logic [PLX_ID_W+1:0] chk_list_places[IDS];
 
   always_ff @(posedge clk) begin
     if (pk_plx_asc.u_ids.ids_spill) begin
@@ -251,12 +251,12 @@ module pk_plx_asc_chk #(
 
   for (genvar id = 0; id < IDS; id++) begin : g_place
     a_free_place :
-    assert property (chk_free_places[id] == ((chk_own[id] == OWN_FREE) ? 3'd1 : 3'd0))
+    assert property (chk_free_places[id] == ((chk_own[id] == OWN_FREE) ? 1 : 0))
     else $error("free id %0d held in %0d places", id, chk_free_places[id]);
 
     a_open_place :
     assert property (pk_plx_asc.asc_idle |->
-                     chk_list_places[id] == ((chk_own[id] == OWN_OPEN) ? 3'd1 : 3'd0))
+                     chk_list_places[id] == ((chk_own[id] == OWN_OPEN) ? 1 : 0))
     else $error("open id %0d held in %0d list entries", id, chk_list_places[id]);
   end
 
