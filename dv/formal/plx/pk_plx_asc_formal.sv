@@ -320,8 +320,8 @@ module pk_plx_asc_formal #(
   wire [RAM_AW:0] spill_used = u_asc.u_ids.ids_wr_ptr_q - u_asc.u_ids.ids_rd_ptr_q;
   wire [RAM_AW-1:0] spill_last = u_asc.u_ids.ids_rd_ptr_q[RAM_AW-1:0] - 1'b1;
 
-  logic [2:0] free_places[IDS];
-  logic [2:0] list_places[IDS];
+  logic [5:0] free_places[IDS];
+  logic [5:0] list_places[IDS];
 
   always_comb begin
     for (int id = 0; id < IDS; id++) begin
@@ -352,21 +352,21 @@ module pk_plx_asc_formal #(
           a_alloc_free : assert (!id_alloc || own_q[alloc_id] == OWN_FREE);
           a_close_open : assert (!close_req || own_q[close_id] == OWN_OPEN);
           a_merge_open : assert (!merge_free || own_q[merge_id] == OWN_OPEN);
-          a_one_id_event : assert (!(merge_free && asc_dropped));
+          a_one_free : assert (!(merge_free && asc_dropped));
           a_alloc_avail : assert (!id_alloc || u_asc.u_ids.avail);
           a_pool_bound : assert (u_asc.u_ids.ids_cnt_q <= 4'd8);
           a_spill_bound : assert (spill_used <= IDS);
-          if (asc_idle) a_open_count : assert (asc_open == open_cnt);
-          a_open_bound : assert (open_cnt <= PLOT_MAX);
+          if (asc_idle) a_open_owned : assert (asc_open == open_cnt);
+          a_open_bound : assert (asc_open <= PLOT_MAX);
         end
       end
 
       for (genvar id = 0; id < IDS; id++) begin : g_place
         always_ff @(posedge clk) begin
           if (rst_n) begin
-            a_free_place : assert (free_places[id] == ((own_q[id] == OWN_FREE) ? 3'd1 : 3'd0));
+            a_free_place : assert (free_places[id] == ((own_q[id] == OWN_FREE) ? 6'd1 : 6'd0));
             if (asc_idle) begin
-              a_open_place : assert (list_places[id] == ((own_q[id] == OWN_OPEN) ? 3'd1 : 3'd0));
+              a_open_place : assert (list_places[id] == ((own_q[id] == OWN_OPEN) ? 6'd1 : 6'd0));
             end
           end
         end

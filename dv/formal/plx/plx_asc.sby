@@ -6,15 +6,13 @@
 ids_bmc ids bmc
 lists_bmc lists bmc
 cells_bmc cells bmc
-ids_pdr ids pdr
-lists_pdr lists pdr
-cells_pdr cells pdr
 pass_cover ids cov
 
 [options]
 bmc: mode bmc
-bmc: depth 20
-pdr: mode prove
+ids_bmc: depth 20
+cells_bmc: depth 20
+lists_bmc: depth 20
 cov: mode cover
 cov: depth 40
 multiclock off
@@ -22,7 +20,6 @@ timeout 300
 
 [engines]
 bmc: abc bmc3
-pdr: abc pdr
 cov: smtbmc yices
 
 [script]

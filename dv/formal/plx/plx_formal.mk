@@ -20,18 +20,18 @@ formal-plx:
 
 formal-plx-all: formal-plx-ids formal-plx-lists formal-plx-cells formal-plx-cover
 
-# ids: bounded, depth 24 (abc bmc3)
+# ids: bounded, depth 20 (abc bmc3)
 formal-plx-ids:
 	@sh dv/formal/prove.sh plx-ids $(PLX_FORMAL_SBY) ids_bmc $(PLX_FORMAL_DIR)/plx_ids
 
-# lists: bounded, depth 24 (abc bmc3)
+# lists: bounded, depth 20 (abc bmc3)
 formal-plx-lists:
 	@sh dv/formal/prove.sh plx-lists $(PLX_FORMAL_SBY) lists_bmc $(PLX_FORMAL_DIR)/plx_lists
 
-# cells: bounded, depth 24 (abc bmc3)
+# cells: bounded, depth 20 (abc bmc3)
 formal-plx-cells:
 	@sh dv/formal/prove.sh plx-cells $(PLX_FORMAL_SBY) cells_bmc $(PLX_FORMAL_DIR)/plx_cells
 
-# reach of the bounded proofs: two passes, a close
+# reach: a pass with open plots, a close, a second pass (cover, depth 40)
 formal-plx-cover:
 	@sh dv/formal/prove.sh plx-cover $(PLX_FORMAL_SBY) pass_cover $(PLX_FORMAL_DIR)/plx_cover
