@@ -485,3 +485,71 @@ report checker ``a_det_beats`` stands for the harness's ``a_det_beat0`` to
 ``a_sum_own_flags``, ``a_sum_time`` and ``a_merged_flags``, because the
 checker compares every record with its expected queue rather than one
 picked record.
+
+8.6 Plot extractor
+------------------
+
+``make formal-plx`` checks the association unit ``pk_plx_asc`` at
+PLOT_MAX = 8 (16 ids) in four tasks, two at a time, and ``make formal``
+runs the same tasks. The harness drives the run stream as the sequencer and
+the run builder may. START is offered only between passes and flushes, runs
+rise in range, stay inside the live boundaries and come only once the
+boundary head is loaded, a flush starts only while nothing runs, and an item
+that is not taken is held. The report unit is replaced by assumptions that
+the interface specification allows. The close queue is full while PLOT_MAX
+ids are closed and not yet returned, an id is returned only after it was
+pushed, and every request holds until it is taken. The store's read data are
+cut, so the pass may read any store contents. The cell proof ties the N
+field alone to a shadow of the store writes.
+
+None of these proofs is unbounded. PDR and k-induction on the id proof and
+PDR on the list proof did not finish within 300 seconds, and no helper
+invariants over the pass pipeline have been written, so each property is
+checked from reset for 20 cycles. The cover task shows that a pass leaving
+plots open ends by cycle 14, a close is pushed by cycle 18 and a second pass
+ends by cycle 27. A depth of 20 therefore covers one whole pass with its
+closes and the start of the next, but not a second pass over a list that the
+first one wrote. ``pk_plx_run`` is not part of the cell proof.
+
+The tasks, their kind and the times measured with ``make formal-plx`` on a
+shared machine are given in the table below. Every task passed.
+
+=================  ===================  =====================================  ========
+Task               Kind                 Properties                             Time (s)
+=================  ===================  =====================================  ========
+plx-ids            bounded, depth 20    a_free_place, a_open_place,            24
+                                        a_alloc_free, a_close_open,
+                                        a_merge_open, a_one_free,
+                                        a_alloc_avail, a_pool_bound,
+                                        a_spill_bound, a_open_owned,
+                                        a_open_bound
+plx-lists          bounded, depth 20    a_list_wr_interval, a_list_wr_order,   11
+                                        a_list_wr_bnd, a_list_interval,
+                                        a_list_order, a_bq_order
+plx-cells          bounded, depth 20    a_cells                                14
+plx-cover          cover, depth 40      c_pass, c_close, c_second_pass         15
+=================  ===================  =====================================  ========
+
+The id proof keeps an owner for every id (free, open or closed) that
+follows allocations, closes, drops, merges and returns. A free id must be
+held in exactly one place among the pool, the spill RAM between its
+pointers, the RAM read in flight and the ids not yet counted out after
+reset, and an id that is not free must be in none of them. Between passes every open
+id must sit in exactly one entry of the current list bank. Within a pass the
+pipeline is treated as one place, so the proof checks there only that an
+allocation takes a free id and that a close, a drop or a merge gives up an
+open one. Closed ids stay with the report unit, whose close queue and lanes
+are outside the proof.
+
+The list proof checks the new list as it is written (lo not above hi, lo
+above the previous entry's hi, a kept boundary not below its plot's hi), the
+old list as it is read, and rising boundary positions within each bank. The
+cell proof checks that between passes the cells taken in runs equal the
+cells of the open plots plus those of the plots pushed to the close queue,
+of closes dropped at a full queue and of runs lost at PLOT_MAX.
+
+Every property is also a concurrent assertion of the same name in the bound
+checker ``pk_plx_asc_chk``, which the unit testbench of ``pk_plx_asc`` binds
+in all of its cases. The checker counts places by indexing with the id held
+in each place, which is cheaper in simulation than the harness's comparison
+of every id with every place.
