@@ -549,7 +549,7 @@ cells of the open plots plus those of the plots pushed to the close queue,
 of closes dropped at a full queue and of runs lost at PLOT_MAX.
 
 Every property is also a concurrent assertion of the same name in the bound
-checker ``pk_plx_asc_chk``, which the unit testbench of ``pk_plx_asc`` binds
-in all of its cases. The checker counts places by indexing with the id held
+checker ``pk_plx_asc_chk``, which is bound in the unit testbench of
+``pk_plx_asc`` and in the top-level testbench. The checker counts places by indexing with the id held
 in each place, which is cheaper in simulation than the harness's comparison
 of every id with every place.
