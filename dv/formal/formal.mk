@@ -12,6 +12,7 @@
 #   detector          N = 8, sweep buffer of 32 cells (L = 24 to 32)
 #   ingest            sweep buffer of 8 cells (L = 4 to 8), M = 1 to 16
 #   report            N = 8, detection FIFO of 4 records, summary queue of 2
+#   plx               PLOT_MAX = 8, association unit alone
 
 FORMAL_DIR   ?= $(BUILD_DIR)/formal
 FORMAL_JOBS  ?= 8
@@ -19,6 +20,7 @@ FORMAL_PROVE := sh dv/formal/prove.sh
 FORMAL_SBY   := dv/formal
 
 -include dv/formal/rank/rank_formal.mk
+-include dv/formal/plx/plx_formal.mk
 
 .PHONY: formal formal-all formal-detector formal-no-loss formal-ingest formal-report \
         formal-detector-schedule formal-detector-schedule-cover formal-detector-pipeline \
@@ -31,7 +33,8 @@ formal:
 	@echo "formal: all proofs passed"
 
 # The bounded level proof takes longest, so it starts first.
-formal-all: formal-detector-level formal-rank formal-detector formal-ingest formal-report
+formal-all: formal-detector-level formal-rank formal-detector formal-ingest formal-report \
+            formal-plx-all
 
 # -----------------------------------------------------------------------------
 # Detector chain: no cell lost or duplicated, CUT level
