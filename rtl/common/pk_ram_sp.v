@@ -25,17 +25,21 @@ module pk_ram_sp #(
 
 `ifdef PK_USE_MACROS
   // -------------------------------------------------------------------------
-  // SRAM macros, 4096 words deep
+  // Macro family, the shallowest that holds DEPTH
   // -------------------------------------------------------------------------
-  localparam MACRO_AW = 12;
-  localparam MACRO_DEPTH = 4096;
-  localparam USE_MACROS = (DEPTH * WIDTH > 4096) && (DEPTH <= MACRO_DEPTH);
+  localparam MACRO_DEPTH = (DEPTH > 2048) ? 4096 :
+                           (DEPTH > 1024) ? 2048 :
+                           (DEPTH > 512)  ? 1024 :
+                           (DEPTH > 256)  ? 512  : 256;
+  localparam MACRO_AW = $clog2(MACRO_DEPTH);
+  localparam USE_MACROS = (DEPTH * WIDTH > 4096) && (DEPTH <= 4096);
 `else
+  localparam MACRO_DEPTH = 4096;
   localparam USE_MACROS = 0;
 `endif
 
   generate
-    if (USE_MACROS) begin : g_macro
+    if (USE_MACROS && (MACRO_DEPTH == 4096)) begin : g_macro
 `ifdef PK_USE_MACROS
       // Columns of 16 bits, the last one on an 8-bit macro when it fits
       localparam WIDE_W = 16;
@@ -112,6 +116,126 @@ module pk_ram_sp #(
             .A_BIST_DIN ({NARROW_W{1'b0}}),
             .A_BIST_BM  ({NARROW_W{1'b0}})
         );
+      end
+
+      assign rdata = mac_rdata[WIDTH-1:0];
+`endif
+    end else if (USE_MACROS) begin : g_tile
+`ifdef PK_USE_MACROS
+      // -----------------------------------------------------------------------
+      // Shallower macros, tiled in width
+      // -----------------------------------------------------------------------
+      localparam TILE_W = (MACRO_DEPTH == 256) ? 48 : 64;
+      localparam TILES = (WIDTH + TILE_W - 1) / TILE_W;
+      localparam PAD_W = TILES * TILE_W;
+
+      wire [PAD_W-1:0] mac_wdata;
+      // The padding bits above WIDTH are written as zero and never read.
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [PAD_W-1:0] mac_rdata;
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire [MACRO_AW-1:0] mac_addr;
+      wire mac_wen;
+      wire mac_ren;
+
+      if (PAD_W > WIDTH) begin : g_pad
+        assign mac_wdata = {{(PAD_W - WIDTH) {1'b0}}, wdata};
+      end else begin : g_nopad
+        assign mac_wdata = wdata;
+      end
+
+      if (MACRO_AW > ADDR_W) begin : g_addr_pad
+        assign mac_addr = {{(MACRO_AW - ADDR_W) {1'b0}}, addr};
+      end else begin : g_addr
+        assign mac_addr = addr;
+      end
+
+      assign mac_wen = en && we;
+      assign mac_ren = en && !we;
+
+      genvar col;
+      for (col = 0; col < TILES; col = col + 1) begin : g_col
+        if (MACRO_DEPTH == 2048) begin : g_2048
+          RM_IHPSG13_1P_2048x64_c2_bm_bist u_sram (
+              .A_CLK      (clk),
+              .A_MEN      (en),
+              .A_WEN      (mac_wen),
+              .A_REN      (mac_ren),
+              .A_ADDR     (mac_addr),
+              .A_DIN      (mac_wdata[col*TILE_W+:TILE_W]),
+              .A_DLY      (1'b1),
+              .A_DOUT     (mac_rdata[col*TILE_W+:TILE_W]),
+              .A_BM       ({TILE_W{1'b1}}),
+              .A_BIST_CLK (1'b0),
+              .A_BIST_EN  (1'b0),
+              .A_BIST_MEN (1'b0),
+              .A_BIST_WEN (1'b0),
+              .A_BIST_REN (1'b0),
+              .A_BIST_ADDR({MACRO_AW{1'b0}}),
+              .A_BIST_DIN ({TILE_W{1'b0}}),
+              .A_BIST_BM  ({TILE_W{1'b0}})
+          );
+        end else if (MACRO_DEPTH == 1024) begin : g_1024
+          RM_IHPSG13_1P_1024x64_c2_bm_bist u_sram (
+              .A_CLK      (clk),
+              .A_MEN      (en),
+              .A_WEN      (mac_wen),
+              .A_REN      (mac_ren),
+              .A_ADDR     (mac_addr),
+              .A_DIN      (mac_wdata[col*TILE_W+:TILE_W]),
+              .A_DLY      (1'b1),
+              .A_DOUT     (mac_rdata[col*TILE_W+:TILE_W]),
+              .A_BM       ({TILE_W{1'b1}}),
+              .A_BIST_CLK (1'b0),
+              .A_BIST_EN  (1'b0),
+              .A_BIST_MEN (1'b0),
+              .A_BIST_WEN (1'b0),
+              .A_BIST_REN (1'b0),
+              .A_BIST_ADDR({MACRO_AW{1'b0}}),
+              .A_BIST_DIN ({TILE_W{1'b0}}),
+              .A_BIST_BM  ({TILE_W{1'b0}})
+          );
+        end else if (MACRO_DEPTH == 512) begin : g_512
+          RM_IHPSG13_1P_512x64_c2_bm_bist u_sram (
+              .A_CLK      (clk),
+              .A_MEN      (en),
+              .A_WEN      (mac_wen),
+              .A_REN      (mac_ren),
+              .A_ADDR     (mac_addr),
+              .A_DIN      (mac_wdata[col*TILE_W+:TILE_W]),
+              .A_DLY      (1'b1),
+              .A_DOUT     (mac_rdata[col*TILE_W+:TILE_W]),
+              .A_BM       ({TILE_W{1'b1}}),
+              .A_BIST_CLK (1'b0),
+              .A_BIST_EN  (1'b0),
+              .A_BIST_MEN (1'b0),
+              .A_BIST_WEN (1'b0),
+              .A_BIST_REN (1'b0),
+              .A_BIST_ADDR({MACRO_AW{1'b0}}),
+              .A_BIST_DIN ({TILE_W{1'b0}}),
+              .A_BIST_BM  ({TILE_W{1'b0}})
+          );
+        end else begin : g_256
+          RM_IHPSG13_1P_256x48_c2_bm_bist u_sram (
+              .A_CLK      (clk),
+              .A_MEN      (en),
+              .A_WEN      (mac_wen),
+              .A_REN      (mac_ren),
+              .A_ADDR     (mac_addr),
+              .A_DIN      (mac_wdata[col*TILE_W+:TILE_W]),
+              .A_DLY      (1'b1),
+              .A_DOUT     (mac_rdata[col*TILE_W+:TILE_W]),
+              .A_BM       ({TILE_W{1'b1}}),
+              .A_BIST_CLK (1'b0),
+              .A_BIST_EN  (1'b0),
+              .A_BIST_MEN (1'b0),
+              .A_BIST_WEN (1'b0),
+              .A_BIST_REN (1'b0),
+              .A_BIST_ADDR({MACRO_AW{1'b0}}),
+              .A_BIST_DIN ({TILE_W{1'b0}}),
+              .A_BIST_BM  ({TILE_W{1'b0}})
+          );
+        end
       end
 
       assign rdata = mac_rdata[WIDTH-1:0];
