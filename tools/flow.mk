@@ -58,6 +58,27 @@ $(UNIT_DIR)/%.summary: $(RTL_SOURCES) $(PK_SDC) $(TOOLS_DIR)/synth.tcl
 	@$(call synth_run,$*,$(UNIT_DIR),"files=$(UNIT_SOURCES)" include=rtl/include,,$(SYNTH_STAGES),$(UNIT_DIR)/$*.log,$(PK_SDC))
 
 # -----------------------------------------------------------------------------
+# Plot extractor at the slow corner
+# -----------------------------------------------------------------------------
+PLX_SYNTH_DIR    ?= $(SYNTH_DIR)/plx
+PLX_SYNTH_LIST   ?= rtl/plx/pk_plx.f
+PLX_SYNTH_PARAMS ?= PLOT_MAX=256
+PLX_SDC          ?= syn/pk_plx.sdc
+PLX_SUMMARY      := $(PLX_SYNTH_DIR)/pk_plx.summary
+
+.PHONY: synth-plx
+
+synth-plx: $(PLX_SUMMARY)
+	@cat $<
+	@$(call synth_check,$<)
+
+$(PLX_SUMMARY): $(RTL_SOURCES) $(PLX_SDC) $(TOOLS_DIR)/synth.tcl
+	@$(SYNTH_TOOL_CHECK) || { echo "synthesis tool not found"; exit 1; }
+	@mkdir -p $(PLX_SYNTH_DIR)
+	@rm -f $@
+	@$(call synth_run,pk_plx,$(PLX_SYNTH_DIR),lists=$(PLX_SYNTH_LIST),$(PLX_SYNTH_PARAMS),$(SYNTH_STAGES),$(PLX_SYNTH_DIR)/pk_plx.log,$(PLX_SDC),$(IHP_PLX_SRAM_SLOW))
+
+# -----------------------------------------------------------------------------
 # Layout under the stock flow, then equivalence of the routed netlist
 # -----------------------------------------------------------------------------
 # The full block synthesizes to about 160,000 cells, so it is laid out unit

@@ -16,6 +16,13 @@ IHP_FAST_LIB    := $(IHP_REF)/sg13g2_stdcell/lib/sg13g2_stdcell_fast_1p32V_m40C.
 IHP_SRAM_FAST   := $(IHP_REF)/sg13g2_sram/lib/RM_IHPSG13_1P_4096x16_c3_bm_bist_fast_1p32V_m55C.lib \
                    $(IHP_REF)/sg13g2_sram/lib/RM_IHPSG13_1P_4096x8_c3_bm_bist_fast_1p32V_m55C.lib
 IHP_SRAM_V      := $(IHP_REF)/sg13g2_sram/verilog
+
+# Every family that the RAM wrapper can pick for the plot extractor
+IHP_PLX_SRAMS   := RM_IHPSG13_1P_256x48_c2_bm_bist RM_IHPSG13_1P_512x64_c2_bm_bist \
+                   RM_IHPSG13_1P_1024x64_c2_bm_bist RM_IHPSG13_1P_2048x64_c2_bm_bist \
+                   RM_IHPSG13_1P_4096x16_c3_bm_bist RM_IHPSG13_1P_4096x8_c3_bm_bist
+IHP_PLX_SRAM_SLOW := $(foreach m,$(IHP_PLX_SRAMS),$(IHP_REF)/sg13g2_sram/lib/$(m)_slow_1p08V_125C.lib)
+IHP_PLX_SRAM_FAST := $(foreach m,$(IHP_PLX_SRAMS),$(IHP_REF)/sg13g2_sram/lib/$(m)_fast_1p32V_m55C.lib)
 IHP_CELL_V      := $(IHP_REF)/sg13g2_stdcell/verilog/sg13g2_stdcell.v \
                    $(IHP_REF)/sg13g2_stdcell/verilog/sg13g2_udp.v
 IHP_SRAM_MODELS := $(IHP_SRAM_V)/RM_IHPSG13_1P_4096x16_c3_bm_bist.v \
@@ -56,9 +63,10 @@ elab_run = log=$$(gatesyn lint --top $(1) --rules chip --no-latches --check-all 
 # Synthesis at the slow corner with the SRAM macros
 # -----------------------------------------------------------------------------
 # The macros' Liberty files come last, since the first file sets the units.
-# $(call synth_run,TOP,OUTDIR,SOURCE WORDS,PARAMS,STAGES,LOG,SDC)
+# SRAM_LIBS defaults to the macros of the sweep buffer.
+# $(call synth_run,TOP,OUTDIR,SOURCE WORDS,PARAMS,STAGES,LOG,SDC[,SRAM_LIBS])
 synth_run = gatesyn $(TOOLS_DIR)/synth.tcl top=$(1) out=$(2) sdc=$(7) \
-            "libs=$(IHP_SLOW_LIB) $(IHP_SRAM_SLOW)" lef=$(IHP_TECH_LEF) \
+            "libs=$(IHP_SLOW_LIB) $(if $(8),$(8),$(IHP_SRAM_SLOW))" lef=$(IHP_TECH_LEF) \
             $(3) "params=$(4)" defines=PK_USE_MACROS threads=$(NPROC) \
             stages=$(5) >$(6) 2>&1 \
             || { tail -n 20 $(6); echo "synthesis failed, see $(6)"; exit 1; }
