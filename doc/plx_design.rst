@@ -64,6 +64,28 @@ Close queue      PLOT_MAX        46     pk_plx_fin  Push first, pop in free
                                                     cycles
 ===============  ==============  =====  ==========  =======================
 
+In synthesis, ``pk_ram_sp`` places an array of more than 4,096 bits on the
+shallowest single-port SRAM macro family of the PDK that holds its depth
+(256x48, 512x64, 1024x64, 2048x64, or 4096x16 with 4096x8), side by side
+in width, with the last macro's spare bits written as zero. Arrays of 4,096
+bits or fewer are flops. The table below gives the result at PLOT_MAX = 256,
+15 macros in all.
+
+=====================  ===========  ====================
+Array                  Bits         Storage
+=====================  ===========  ====================
+Input FIFO             18,432       3 of 256x48
+List bank 0, 1         17,664 each  2 of 256x48 each
+Boundary queue 0, 1    3,328 each   Flops
+Plot store             193,024      6 of 512x64
+Free-id FIFO           4,608        1 of 512x64
+Close queue            11,776       1 of 256x48
+=====================  ===========  ====================
+
+The free-id FIFO uses 9 of the 64 bits of its macro. The two boundary queue
+banks stay just under the limit and hold about 6,700 flops with their read
+multiplexers, a large share of the cells of ``pk_plx_asc``.
+
 A list entry holds the plot id, the interval lo and hi, the age, the first
 sweep's sequence number, the lazy INCOMPLETE bit and the boundary above the
 plot (valid, kind and position). A store entry holds N, SW, SWR, SWA, the
@@ -428,9 +450,5 @@ by the last pass.
 6 Open points
 =============
 
-* ``pk_ram_sp`` maps every array above 4,096 bits onto 4,096-word macros, so
-  the 512-word store and the 128-word FIFO would use far larger macros than
-  they need. A shallower macro behind the wrapper is to be settled with the
-  layout.
 * The store entry width (377 bits) follows from the fields above, and the
   store can be split by field if the layout prefers narrower macros.
