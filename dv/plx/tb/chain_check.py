@@ -16,8 +16,8 @@ BEATS = 5
 
 
 def read_log(path):
-    """Input beats, plot beats and counter reads of one chained run."""
-    inputs, outputs, counters = [], [], {}
+    """Input beats, plot beats, counter reads and flush points of one chained run."""
+    inputs, outputs, counters, flushes = [], [], {}, []
     with open(path) as log:
         for number, line in enumerate(log, 1):
             words = line.split()
@@ -26,9 +26,11 @@ def read_log(path):
                 (inputs if words[0] == "I" else outputs).append(beat)
             elif len(words) == 3 and words[0] == "C":
                 counters[words[1]] = int(words[2])
+            elif words == ["F"]:
+                flushes.append(len(inputs))
             else:
                 raise SystemExit("TB FAIL chain log %s line %d unreadable: %s" % (path, number, line.strip()))
-    return inputs, outputs, counters
+    return inputs, outputs, counters, flushes
 
 
 def describe(beats):
@@ -43,12 +45,18 @@ def main():
     parser.add_argument("log")
     parser.add_argument("--plot-max", type=int, default=regs.PLOT_MAX)
     args = parser.parse_args()
-    inputs, outputs, counters = read_log(args.log)
+    inputs, outputs, counters, flushes = read_log(args.log)
 
-    # same register sequence as the testbench: ENABLE first, FLUSH once drained
+    # same register sequence as the testbench: ENABLE first, FLUSH at every
+    # logged point and once drained
     model = Extractor(args.plot_max)
     model.write("CTRL", regs.CTRL_ENABLE)
-    model.beats(inputs)
+    start = 0
+    for point in flushes:
+        model.beats(inputs[start:point])
+        model.write("CTRL", regs.CTRL_ENABLE | regs.CTRL_FLUSH)
+        start = point
+    model.beats(inputs[start:])
     model.write("CTRL", regs.CTRL_ENABLE | regs.CTRL_FLUSH)
     expected = [beat for plot in model.plots for beat in plot.beats()]
 

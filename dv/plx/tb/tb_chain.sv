@@ -562,6 +562,24 @@ module tb_chain;
   // ===========================================================================
   // Sequencing
   // ===========================================================================
+  // +flush_every=K writes FLUSH each time K more summaries have entered the
+  // extractor, so that a flush meets many open plots and the next sweep.
+  task automatic flush_midstream();
+    int every;
+    int next;
+    if (!$value$plusargs("flush_every=%d", every) || every <= 0) return;
+    next = every;
+    while (!hung && !(stim_end && decisions >= dec_expected)) begin
+      if (summaries_in >= next) begin
+        log_line("F");
+        plx_write(PLX_REG_CTRL, (32'(1) << PLX_CTRL_ENABLE) | (32'(1) << PLX_CTRL_FLUSH));
+        next += every;
+      end else begin
+        @(posedge clk);
+      end
+    end
+  endtask
+
   task automatic run_chain();
     logic [31:0] status;
     logic        err;
@@ -571,6 +589,7 @@ module tb_chain;
     fork
       drive_stim();
       drive_cfar_apb();
+      flush_midstream();
     join
 
     // let the last decisions and records drain
@@ -582,8 +601,11 @@ module tb_chain;
     do begin
       plx_access(1'b0, PLX_REG_STATUS, '0, status, err);
     end while (status[PLX_STATUS_FLUSHING] && !hung);
-    quiet = cycle + DRAIN_CYCLES;
-    while (cycle < quiet && !hung) @(posedge clk);
+
+    // A flush of PLOT_MAX plots reports for longer than a fixed drain, so
+    // wait for the plot stream to go quiet instead.
+    last_progress = cycle;
+    while (cycle - last_progress < DRAIN_CYCLES && !hung) @(posedge clk);
   endtask
 
   initial begin
