@@ -1,0 +1,276 @@
+// =============================================================================
+// pk_plx_cov.sv : test plan cover points for pk_plx
+// =============================================================================
+
+module pk_plx_cov #(
+    parameter int PLOT_MAX = 256
+) (
+    input logic clk,
+    input logic rst_sync_n,
+
+    // ports
+    input logic        s_axis_tvalid,
+    input logic        s_axis_tready,
+    input logic [63:0] s_axis_tdata,
+    input logic        s_axis_tlast,
+    input logic        m_axis_tvalid,
+    input logic        m_axis_tready,
+    input logic [63:0] m_axis_tdata,
+    input logic        m_axis_tlast,
+
+    // input errors
+    input logic err_type,
+    input logic err_short,
+    input logic err_long,
+    input logic rec_done,
+    input logic err_order,
+    input logic err_level,
+    input logic err_ended,
+    input logic in_rec_ok,
+
+    // sweeps, flush and enable
+    input logic sum_go,
+    input logic end_prev_go,
+    input logic stall_go,
+    input logic go_flush,
+    input logic in_sweep,
+    input logic in_enabled,
+    input logic csr_enable,
+    input logic csr_flush_req,
+    input logic asc_flush_done,
+
+    // runs
+    input logic run_det_take,
+    input logic run_c_valley,
+    input logic run_c_extent,
+    input logic run_c_cross,
+
+    // association
+    input logic pass_advance,
+    input logic pass_ageout,
+    input logic pass_plot,
+    input logic pass_join,
+    input logic pass_over,
+    input logic pass_first_close,
+    input logic end_age_close,
+    input logic end_extend,
+    input logic end_split,
+    input logic merge_free,
+    input logic asc_plot_full,
+    input logic asc_dropped,
+
+    // unit handshakes
+    input logic in_valid,
+    input logic run_in_ready,
+    input logic run_valid,
+    input logic asc_run_ready,
+    input logic asc_cq_push,
+    input logic fin_cq_full,
+
+    // report path
+    input logic fin_reported,
+    input logic fin_rejected
+);
+
+  `include "pk_plx_defs.vh"
+
+  default clocking cov_cb @(posedge clk);
+  endclocking
+
+  // ---------------------------------------------------------------------------
+  // Record beats
+  // ---------------------------------------------------------------------------
+  localparam int TYPE_LSB = 60;
+  localparam int FLAG_LSB = 52;
+
+  logic       in_first;
+  logic       out_first;
+  logic       in_beat;
+  logic       out_beat;
+  logic [3:0] in_type;
+  logic [3:0] out_type;
+
+  assign in_beat  = s_axis_tvalid && s_axis_tready;
+  assign out_beat = m_axis_tvalid && m_axis_tready;
+  assign in_type  = s_axis_tdata[TYPE_LSB+:4];
+  assign out_type = m_axis_tdata[TYPE_LSB+:4];
+
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      in_first  <= 1'b1;
+      out_first <= 1'b1;
+    end else begin
+      if (in_beat) in_first <= s_axis_tlast;
+      if (out_beat) out_first <= m_axis_tlast;
+    end
+  end
+
+  // ===========================================================================
+  // Record types
+  // ===========================================================================
+  c_plx_in_detection :
+  cover property (disable iff (!rst_sync_n) in_beat && in_first && in_type == 4'(PLX_TYPE_DET));
+  c_plx_in_summary :
+  cover property (disable iff (!rst_sync_n) in_beat && in_first && in_type == 4'(PLX_TYPE_SUM));
+  c_plx_out_plot :
+  cover property (disable iff (!rst_sync_n) out_beat && out_first && out_type == 4'(PLX_TYPE_PLOT));
+  c_plx_rec_ok :
+  cover property (disable iff (!rst_sync_n) in_rec_ok);
+
+  // ===========================================================================
+  // Input errors
+  // ===========================================================================
+  c_plx_err_type :
+  cover property (disable iff (!rst_sync_n) err_type);
+  c_plx_err_short :
+  cover property (disable iff (!rst_sync_n) err_short);
+  c_plx_err_long :
+  cover property (disable iff (!rst_sync_n) err_long);
+  c_plx_err_order :
+  cover property (disable iff (!rst_sync_n) rec_done && err_order && !err_ended);
+  c_plx_err_level :
+  cover property (disable iff (!rst_sync_n) rec_done && err_level);
+  c_plx_err_ended :
+  cover property (disable iff (!rst_sync_n) rec_done && err_ended);
+
+  // ===========================================================================
+  // Sweep ends, flush and enable
+  // ===========================================================================
+  c_plx_end_summary :
+  cover property (disable iff (!rst_sync_n) sum_go);
+  c_plx_end_sequence :
+  cover property (disable iff (!rst_sync_n) end_prev_go);
+  c_plx_end_stall :
+  cover property (disable iff (!rst_sync_n) stall_go);
+  c_plx_flush_boundary :
+  cover property (disable iff (!rst_sync_n) $rose(csr_flush_req) && !in_sweep);
+  c_plx_flush_midsweep :
+  cover property (disable iff (!rst_sync_n) $rose(csr_flush_req) && in_sweep);
+  c_plx_flush_run :
+  cover property (disable iff (!rst_sync_n) go_flush);
+  c_plx_flush_done :
+  cover property (disable iff (!rst_sync_n) asc_flush_done);
+  c_plx_enable_cleared_midsweep :
+  cover property (disable iff (!rst_sync_n) $fell(csr_enable) && in_sweep && in_enabled);
+  c_plx_enable_set :
+  cover property (disable iff (!rst_sync_n) $rose(in_enabled));
+
+  // ===========================================================================
+  // Range cuts
+  // ===========================================================================
+  c_plx_cut_valley :
+  cover property (disable iff (!rst_sync_n) run_det_take && run_c_valley);
+  c_plx_cut_extent :
+  cover property (disable iff (!rst_sync_n) run_det_take && run_c_extent);
+  c_plx_cut_live :
+  cover property (disable iff (!rst_sync_n) run_det_take && run_c_cross);
+
+  // ===========================================================================
+  // Association and closes
+  // ===========================================================================
+  c_plx_merge :
+  cover property (disable iff (!rst_sync_n) merge_free);
+  c_plx_split_az :
+  cover property (disable iff (!rst_sync_n) end_extend && end_split);
+  c_plx_close_extent :
+  cover property (disable iff (!rst_sync_n) pass_advance && pass_plot && pass_join && pass_over);
+  c_plx_close_extent_first :
+  cover property (disable iff (!rst_sync_n) pass_advance && pass_first_close);
+  c_plx_close_ageout :
+  cover property (disable iff (!rst_sync_n) pass_advance && pass_ageout);
+  c_plx_close_age_alone :
+  cover property (disable iff (!rst_sync_n) end_age_close);
+  c_plx_capacity_drop :
+  cover property (disable iff (!rst_sync_n) asc_plot_full);
+  c_plx_queue_drop :
+  cover property (disable iff (!rst_sync_n) asc_dropped);
+
+  // ===========================================================================
+  // Report path
+  // ===========================================================================
+  c_plx_reported :
+  cover property (disable iff (!rst_sync_n) fin_reported);
+  c_plx_rejected :
+  cover property (disable iff (!rst_sync_n) fin_rejected);
+  c_plx_sink_stall :
+  cover property (disable iff (!rst_sync_n) m_axis_tvalid && !m_axis_tready && !out_first);
+  c_plx_flag_merged :
+  cover property (disable iff (!rst_sync_n) out_beat && out_first && m_axis_tdata[FLAG_LSB+PLX_PF_MERGED]);
+  c_plx_flag_split :
+  cover property (disable iff (!rst_sync_n) out_beat && out_first && m_axis_tdata[FLAG_LSB+PLX_PF_SPLIT]);
+  c_plx_flag_truncated :
+  cover property (disable iff (!rst_sync_n)
+      out_beat && out_first && m_axis_tdata[FLAG_LSB+PLX_PF_TRUNCATED]);
+  c_plx_flag_incomplete :
+  cover property (disable iff (!rst_sync_n)
+      out_beat && out_first && m_axis_tdata[FLAG_LSB+PLX_PF_INCOMPLETE]);
+  c_plx_flag_flushed :
+  cover property (disable iff (!rst_sync_n) out_beat && out_first && m_axis_tdata[FLAG_LSB+PLX_PF_FLUSHED]);
+
+  // ===========================================================================
+  // Unit handshakes held
+  // ===========================================================================
+  c_plx_in_wait :
+  cover property (disable iff (!rst_sync_n) in_valid && !run_in_ready);
+  c_plx_run_wait :
+  cover property (disable iff (!rst_sync_n) run_valid && !asc_run_ready);
+  c_plx_close_queue_full :
+  cover property (disable iff (!rst_sync_n) asc_cq_push && fin_cq_full);
+
+endmodule
+
+bind pk_plx pk_plx_cov #(
+    .PLOT_MAX(PLOT_MAX)
+) u_plx_cov (
+    .clk             (clk),
+    .rst_sync_n      (rst_sync_n),
+    .s_axis_tvalid   (s_axis_tvalid),
+    .s_axis_tready   (s_axis_tready),
+    .s_axis_tdata    (s_axis_tdata),
+    .s_axis_tlast    (s_axis_tlast),
+    .m_axis_tvalid   (m_axis_tvalid),
+    .m_axis_tready   (m_axis_tready),
+    .m_axis_tdata    (m_axis_tdata),
+    .m_axis_tlast    (m_axis_tlast),
+    .err_type        (u_in.u_parse.err_type),
+    .err_short       (u_in.u_parse.err_short),
+    .err_long        (u_in.u_parse.err_long),
+    .rec_done        (u_in.u_parse.rec_done),
+    .err_order       (u_in.u_parse.err_order),
+    .err_level       (u_in.u_parse.err_level),
+    .err_ended       (u_in.u_parse.err_ended),
+    .in_rec_ok       (in_rec_ok),
+    .sum_go          (u_in.u_seq.sum_go),
+    .end_prev_go     (u_in.u_seq.end_prev_go),
+    .stall_go        (u_in.u_seq.stall_go),
+    .go_flush        (u_in.u_seq.go_flush),
+    .in_sweep        (in_sweep),
+    .in_enabled      (in_enabled),
+    .csr_enable      (csr_enable),
+    .csr_flush_req   (csr_flush_req),
+    .asc_flush_done  (asc_flush_done),
+    .run_det_take    (u_run.det_take),
+    .run_c_valley    (u_run.c_valley),
+    .run_c_extent    (u_run.c_extent),
+    .run_c_cross     (u_run.c_cross),
+    .pass_advance    (u_asc.u_pass.asc_adv_s1),
+    .pass_ageout     (u_asc.u_pass.ageout),
+    .pass_plot       (u_asc.u_pass.is_plot),
+    .pass_join       (u_asc.u_pass.p_join),
+    .pass_over       (u_asc.u_pass.over),
+    .pass_first_close(u_asc.u_pass.first_close),
+    .end_age_close   (u_asc.u_end.age_close),
+    .end_extend      (u_asc.u_end.fin_ext),
+    .end_split       (u_asc.u_end.f_split_s6),
+    .merge_free      (u_asc.merge_free),
+    .asc_plot_full   (asc_plot_full),
+    .asc_dropped     (asc_dropped),
+    .in_valid        (in_valid),
+    .run_in_ready    (run_in_ready),
+    .run_valid       (run_valid),
+    .asc_run_ready   (asc_run_ready),
+    .asc_cq_push     (asc_cq_push),
+    .fin_cq_full     (fin_cq_full),
+    .fin_reported    (fin_reported),
+    .fin_rejected    (fin_rejected)
+);
