@@ -3,12 +3,16 @@
 # cov_report.py : merge coverage runs, judge lines, branches and covers
 # =============================================================================
 """Usage: cov_report.py --out DIR [--exclusions FILE] [--plan FILE]
-                        [--min PCT] RUN.dat ...
+                        [--min PCT] [--rtl PREFIX] [--cover-module NAME]
+                        [--plan-prefix TEXT] [--plan-skip TEXT] RUN.dat ...
 
 Each RUN.dat is one simulation run, named by its file stem. The runs are
 merged with verilator_coverage, and the merged file is read back here so that
-exclusions apply per line and per branch. Exit status 1 when line or branch
-coverage of rtl/ is below the minimum, an exclusion is malformed, stale or
+exclusions apply per line and per branch. Only files under the RTL prefix
+(rtl/ by default) are counted, by unit: the folder below the prefix, or the
+file where there is none. Plan rows are those whose cover point starts with
+the plan prefix and not with the skipped text. Exit status 1 when line or
+branch coverage is below the minimum, an exclusion is malformed, stale or
 hit, or a test plan cover point is not hit by the case named for it."""
 
 import argparse
@@ -20,6 +24,7 @@ import sys
 
 RTL_PREFIX = "rtl/"
 COVER_MODULE = "pk_cfar_cov"
+PLAN_PREFIX = "c_"
 
 # -----------------------------------------------------------------------------
 # Coverage data
@@ -103,15 +108,22 @@ def excluded_branch(exclusions, file, line, comment):
 # -----------------------------------------------------------------------------
 # Test plan
 # -----------------------------------------------------------------------------
-def read_plan(path):
+def read_plan(path, prefix, skip):
     """Rows of the plan's tables whose first column names a cover point."""
     rows = []
     with open(path) as handle:
         for text in handle:
             match = re.match(r"^(c_\w+)\s{2,}(\S+)", text)
-            if match:
+            if match and match.group(1).startswith(prefix) and not (skip and match.group(1).startswith(skip)):
                 rows.append((match.group(1), match.group(2)))
     return rows
+
+
+def unit_of(file, prefix):
+    rest = file[len(prefix):]
+    if "/" in rest:
+        return rest.split("/")[0]
+    return "top" if prefix == RTL_PREFIX else os.path.splitext(rest)[0]
 
 
 # -----------------------------------------------------------------------------
@@ -128,6 +140,10 @@ def main():
     parser.add_argument("--plan")
     parser.add_argument("--min", type=float, default=90.0)
     parser.add_argument("--tool", default="verilator_coverage")
+    parser.add_argument("--rtl", default=RTL_PREFIX)
+    parser.add_argument("--cover-module", default=COVER_MODULE)
+    parser.add_argument("--plan-prefix", default=PLAN_PREFIX)
+    parser.add_argument("--plan-skip")
     parser.add_argument("runs", nargs="+")
     args = parser.parse_args()
 
@@ -153,7 +169,7 @@ def main():
     line_count = collections.defaultdict(int)
     branch_count = collections.defaultdict(int)
     for point in points:
-        if not point.file.startswith(RTL_PREFIX) or point.kind not in ("line", "branch"):
+        if not point.file.startswith(args.rtl) or point.kind not in ("line", "branch"):
             continue
         # a branch also marks its own line, where the condition is evaluated
         lines = set(point.lines) | ({point.line} if point.kind == "branch" or not point.lines else set())
@@ -176,7 +192,7 @@ def main():
             if count:
                 errors.append(f"{item.where}: {file}:{line} is excluded but was hit {count} times")
             continue
-        unit = file.split("/")[1] if file.count("/") > 1 else "top"
+        unit = unit_of(file, args.rtl)
         units[unit][0] += 1
         units[unit][1] += 1 if count else 0
         if not count:
@@ -188,7 +204,7 @@ def main():
             if count:
                 errors.append(f"{item.where}: {file}:{line} {comment} is excluded but was hit")
             continue
-        unit = file.split("/")[1] if file.count("/") > 1 else "top"
+        unit = unit_of(file, args.rtl)
         units[unit][2] += 1
         units[unit][3] += 1 if count else 0
         if not count:
@@ -200,15 +216,16 @@ def main():
                           "matches no coverage point")
 
     total = [0, 0, 0, 0]
-    print(f"{'unit':8s} {'lines':>14s} {'branches':>16s}")
+    width = max([8] + [len(unit) for unit in units])
+    print(f"{'unit':{width}s} {'lines':>14s} {'branches':>16s}")
     for unit in sorted(units):
         counts = units[unit]
         total = [a + b for a, b in zip(total, counts)]
-        print(f"{unit:8s} {counts[1]:5d}/{counts[0]:<5d} {percent(counts[1], counts[0]):5.1f}% "
+        print(f"{unit:{width}s} {counts[1]:5d}/{counts[0]:<5d} {percent(counts[1], counts[0]):5.1f}% "
               f"{counts[3]:5d}/{counts[2]:<5d} {percent(counts[3], counts[2]):5.1f}%")
     line_pct = percent(total[1], total[0])
     branch_pct = percent(total[3], total[2])
-    print(f"{'total':8s} {total[1]:5d}/{total[0]:<5d} {line_pct:5.1f}% "
+    print(f"{'total':{width}s} {total[1]:5d}/{total[0]:<5d} {line_pct:5.1f}% "
           f"{total[3]:5d}/{total[2]:<5d} {branch_pct:5.1f}%  ({len(exclusions)} exclusions)")
 
     listing = os.path.join(args.out, "uncovered.txt")
@@ -230,14 +247,14 @@ def main():
         for path in args.runs:
             run = os.path.splitext(os.path.basename(path))[0]
             for point in read_points(path):
-                if point.kind != "user" or point.page != f"v_user/{COVER_MODULE}":
+                if point.kind != "user" or point.page != f"v_user/{args.cover_module}":
                     continue
                 known.add(point.comment)
                 if point.count:
                     hits[point.comment].add(run)
         planned = set()
         unhit = 0
-        for name, run in read_plan(args.plan):
+        for name, run in read_plan(args.plan, args.plan_prefix, args.plan_skip):
             planned.add(name)
             runs = hits.get(name, set())
             if name not in known:
