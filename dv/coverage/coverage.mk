@@ -80,4 +80,64 @@ coverage-report:
 	@$(COV_REPORT)
 
 COV_REPORT = $(PYTHON) $(COV_DIR)/cov_report.py --out $(COV_OUT)/report --tool $(COV_TOOL) \
-             --min $(COV_MIN) --exclusions $(COV_EXCLUDE) --plan $(COV_PLAN) $(COV_OUT)/runs/*.dat
+             --min $(COV_MIN) --exclusions $(COV_EXCLUDE) --plan $(COV_PLAN) --plan-skip c_plx_ \
+             $(COV_OUT)/runs/*.dat
+
+# =============================================================================
+# Plot extractor
+# =============================================================================
+# The runs of test-plx on the simulator's own builds, each with its own
+# coverage file, judged on rtl/plx/ and the cover points of pk_plx_cov.
+PLX_COV_OUT     := $(BUILD_DIR)/plx_cov
+PLX_COV_JOBS    ?= $(NPROC)
+PLX_COV_EXCLUDE := $(COV_DIR)/plx_exclusions.txt
+PLX_COV_SOURCES := $(PLX_SOURCES) dv/plx/checkers/pk_plx_cov.sv
+PLX_COV_WAIVE   := $(PLX_VLT_WAIVE) -Wno-SIDEEFFECT
+
+.PHONY: coverage-plx coverage-plx-build coverage-plx-report
+
+$(PLX_COV_OUT)/vl_p%/Vtb_plx: $(PLX_COV_SOURCES)
+	@mkdir -p $(PLX_COV_OUT)
+	$(COV_VERILATOR) $(PLX_COV_WAIVE) -Mdir $(PLX_COV_OUT)/vl_p$* $(PLX_EXTRA) -f $(PLX_RTL_F) \
+	    -f $(PLX_TB_DIR)/tb_plx.f dv/plx/checkers/pk_plx_cov.sv --top-module tb_plx -GPLOT_MAX=$* \
+	    --x-assign unique --x-initial unique -o Vtb_plx \
+	    >$(PLX_COV_OUT)/vl_p$*.log 2>&1 || { tail -n 20 $(PLX_COV_OUT)/vl_p$*.log; exit 1; }
+
+$(PLX_COV_OUT)/vl_chain/Vtb_chain: $(PLX_CHAIN_SOURCES) dv/plx/checkers/pk_plx_cov.sv
+	@mkdir -p $(PLX_COV_OUT)
+	$(COV_VERILATOR) $(PLX_COV_WAIVE) -Wno-MODDUP -Mdir $(PLX_COV_OUT)/vl_chain $(PLX_EXTRA) \
+	    -f $(CFAR_RTL_F) -f $(PLX_RTL_F) -f $(PLX_TB_DIR)/tb_chain.f dv/plx/checkers/pk_plx_cov.sv \
+	    --top-module tb_chain --x-assign unique --x-initial unique -o Vtb_chain \
+	    >$(PLX_COV_OUT)/vl_chain.log 2>&1 || { tail -n 20 $(PLX_COV_OUT)/vl_chain.log; exit 1; }
+
+# One build per PLOT_MAX that the cases ask for, and the chain.
+coverage-plx-build: plx-cases
+	@sizes=$$(awk '$$1 == "plot_max" { print $$2 }' \
+	    $(foreach c,$(plx_all_cases),$(PLX_CASE_DIR)/$(c)/params.txt) | sort -u); \
+	[ -n "$$sizes" ] || { echo "coverage-plx: no plot_max in the cases"; exit 1; }; \
+	$(MAKE) -f $(firstword $(MAKEFILE_LIST)) --no-print-directory -j $(PLX_COV_JOBS) \
+	    $$(for p in $$sizes; do echo $(PLX_COV_OUT)/vl_p$$p/Vtb_plx; done) \
+	    $(if $(PLX_CHAIN_CASES),$(PLX_COV_OUT)/vl_chain/Vtb_chain)
+
+coverage-plx: coverage-plx-build
+	@rm -rf $(PLX_COV_OUT)/runs $(PLX_COV_OUT)/logs $(PLX_COV_OUT)/failed.txt
+	@mkdir -p $(PLX_COV_OUT)/runs $(PLX_COV_OUT)/logs
+	@{ for c in $(PLX_CASES); do echo "$$c $(PLX_CASE_DIR)/$$c case - -"; done; \
+	   for c in $(PLX_SINK_CASES); do echo "$${c}_sink $(PLX_CASE_DIR)/$$c case - $(PLX_SINK_PCT)"; done; \
+	   for c in $(PLX_RESET_CASES); do echo "$${c}_reset $(PLX_CASE_DIR)/$$c reset - -"; done; \
+	   for c in $(PLX_RANDOM_CASES); do echo "$${c}_random $(PLX_CASE_DIR)/$$c case random -"; done; \
+	   for c in $(PLX_CHAIN_CASES); do echo "$${c}_chain $(PLX_CHAIN_DIR)/$$c chain - -"; done; } \
+	 | PYTHON=$(PYTHON) xargs -P $(PLX_COV_JOBS) -L 1 sh -c \
+	     '$(COV_DIR)/run_plx_cov.sh $(PLX_COV_OUT) "$$0" "$$1" "$$2" $(PLX_SEED) "$$3" "$$4"'
+	@status=0; $(PLX_COV_REPORT) || status=1; \
+	if [ -s $(PLX_COV_OUT)/failed.txt ]; then \
+	    echo "coverage-plx: runs failed: $$(tr '\n' ' ' <$(PLX_COV_OUT)/failed.txt)"; status=1; fi; \
+	exit $$status
+
+coverage-plx-report:
+	@$(PLX_COV_REPORT)
+
+PLX_COV_REPORT = $(PYTHON) $(COV_DIR)/cov_report.py --out $(PLX_COV_OUT)/report --tool $(COV_TOOL) \
+                 --min $(COV_MIN) --exclusions $(PLX_COV_EXCLUDE) --plan $(COV_PLAN) \
+                 --rtl rtl/plx/ --cover-module pk_plx_cov --plan-prefix c_plx_ \
+                 $(PLX_COV_OUT)/runs/*.dat
