@@ -242,12 +242,14 @@ def main():
 
     # cover points per run and instance
     if args.plan:
+        # a build with other parameters gives the module a suffixed name
+        page = re.compile(rf"v_user/{re.escape(args.cover_module)}(__P\w+)?")
         hits = collections.defaultdict(set)
         known = set()
         for path in args.runs:
             run = os.path.splitext(os.path.basename(path))[0]
             for point in read_points(path):
-                if point.kind != "user" or point.page != f"v_user/{args.cover_module}":
+                if point.kind != "user" or not page.fullmatch(point.page):
                     continue
                 known.add(point.comment)
                 if point.count:
