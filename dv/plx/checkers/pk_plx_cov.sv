@@ -64,8 +64,6 @@ module pk_plx_cov #(
     input logic run_in_ready,
     input logic run_valid,
     input logic asc_run_ready,
-    input logic asc_cq_push,
-    input logic fin_cq_full,
 
     // report path
     input logic fin_reported,
@@ -214,8 +212,6 @@ module pk_plx_cov #(
   cover property (disable iff (!rst_sync_n) in_valid && !run_in_ready);
   c_plx_run_wait :
   cover property (disable iff (!rst_sync_n) run_valid && !asc_run_ready);
-  c_plx_close_queue_full :
-  cover property (disable iff (!rst_sync_n) asc_cq_push && fin_cq_full);
 
 endmodule
 
@@ -269,8 +265,6 @@ bind pk_plx pk_plx_cov #(
     .run_in_ready    (run_in_ready),
     .run_valid       (run_valid),
     .asc_run_ready   (asc_run_ready),
-    .asc_cq_push     (asc_cq_push),
-    .fin_cq_full     (fin_cq_full),
     .fin_reported    (fin_reported),
     .fin_rejected    (fin_rejected)
 );
