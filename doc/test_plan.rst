@@ -485,3 +485,125 @@ report checker ``a_det_beats`` stands for the harness's ``a_det_beat0`` to
 ``a_sum_own_flags``, ``a_sum_time`` and ``a_merged_flags``, because the
 checker compares every record with its expected queue rather than one
 picked record.
+
+9 Plot extractor
+================
+
+The plot extractor ``pk_plx`` has its own testbench, which plays a case
+written by the plot extractor model and compares every plot record, the
+register reads and the ``pslverr`` values with the model's. Each feature
+has a cover point in the bound checker ``pk_plx_cov``, on port events and
+on the handshakes between the units.
+
+``make coverage-plx`` runs every run of ``make test-plx`` in Verilator on a
+coverage build, side by side and each with its own coverage file: the named
+cases, the sink cases at a ready percentage of 60 (``<case>_sink``), the
+reset tests (``<case>_reset``), the random initial state runs
+(``<case>_random``) and the chained runs behind ``pk_cfar``
+(``<case>_chain``). It merges them and fails when line or branch coverage
+of ``rtl/plx/`` is below 90%, an exclusion lacks a reason or no longer
+matches, a run fails, or a cover point listed here is not hit by the run
+named beside it. A run that fails counts for no coverage. Exclusions are
+kept, each with its reason, in ``dv/coverage/plx_exclusions.txt``.
+
+9.1 Records and input errors
+----------------------------
+
+Every record type is covered on its first beat, and every input error of
+the Plot Extractor Interface Specification, Section 3.4, is covered in the
+cycle it is detected.
+
+=============================  ======================  ===========================
+Cover point                    Run                     Event
+=============================  ======================  ===========================
+c_plx_in_detection             plx_record              Detection record accepted
+c_plx_in_summary               plx_record              Summary record accepted
+c_plx_rec_ok                   plx_record              Record passes every check
+c_plx_out_plot                 plx_record              Plot record sent
+c_plx_err_type                 plx_malformed           Type other than 1 or 2
+c_plx_err_short                plx_malformed           tlast on the first or
+                                                       second beat
+c_plx_err_long                 plx_malformed           No tlast on the third beat
+c_plx_err_order                plx_malformed           Range not above the
+                                                       previous detection's
+c_plx_err_level                plx_malformed           X0 not above T
+c_plx_err_ended                plx_cfar_reset          Sequence number of the
+                                                       last ended sweep
+=============================  ======================  ===========================
+
+9.2 Sweeps, FLUSH and ENABLE
+----------------------------
+
+A sweep end is covered where the input unit hands it to the run builder. A
+flush at a boundary is requested while no sweep is in progress, and one in
+mid-sweep while a sweep is in progress, so it waits for that sweep's pass.
+
+=============================  ======================  ===========================
+Cover point                    Run                     Event
+=============================  ======================  ===========================
+c_plx_end_summary              plx_record              Sweep ended by its summary
+c_plx_end_sequence             plx_cfar_reset          Sweep ended by a record of
+                                                       another sequence number
+c_plx_end_stall                plx_cfar_reset          Stalled sweep ended by a
+                                                       due flush
+c_plx_flush_boundary           plx_flush_midsweep      FLUSH written between
+                                                       sweeps
+c_plx_flush_midsweep           plx_flush_midsweep      FLUSH written inside a
+                                                       sweep
+c_plx_flush_run                plx_flush_midsweep      Flush started
+c_plx_flush_done               plx_flush_midsweep      Flush ended
+c_plx_enable_set               plx_enable_midsweep     STATUS.ENABLED set
+c_plx_enable_cleared_midsweep  plx_enable_midsweep     ENABLE cleared inside an
+                                                       enabled sweep
+=============================  ======================  ===========================
+
+9.3 Cuts and association
+------------------------
+
+The cuts are covered in the run builder when the detection that causes them
+is taken. The closes are covered in the association pass, apart from the
+age-out of a plot alone, which is covered where its close is queued.
+
+=============================  ======================  ===========================
+Cover point                    Run                     Event
+=============================  ======================  ===========================
+c_plx_cut_valley               plx_split_drop          Valley cut in range
+c_plx_cut_extent               plx_record              Run cut at EXT_R cells
+c_plx_cut_live                 plx_cut_first_cell      Run cut at a live boundary
+c_plx_merge                    plx_merge_late          Plot merged into another
+c_plx_split_az                 plx_cut_split           Azimuth split confirmed
+c_plx_close_extent             plx_cut_extent          Plot closed at EXT_AZ
+c_plx_close_extent_first       plx_extent_merge        First plot of a component
+                                                       closed at EXT_AZ when a run
+                                                       joins it
+c_plx_close_ageout             plx_gap_az_limits       Plot closed by age on
+                                                       arrival
+c_plx_close_age_alone          plx_gap_az_limits       Plot alone closed by age
+c_plx_capacity_drop            plx_capacity            Plot not started, PLOT_MAX
+                                                       open
+c_plx_queue_drop               plx_close_queue_full    Close dropped at a full
+                                                       close queue
+=============================  ======================  ===========================
+
+9.4 Report path and handshakes
+------------------------------
+
+The flags are covered on the first beat of a record accepted by the sink,
+and the sink stall on a beat after the first, with the record under way.
+
+=============================  ======================  ===========================
+Cover point                    Run                     Event
+=============================  ======================  ===========================
+c_plx_reported                 plx_record              Plot reported
+c_plx_rejected                 plx_lost_rejected       Plot failing qualification
+c_plx_sink_stall               plx_record_stall        Sink stall inside a record
+c_plx_flag_merged              plx_merge_late          MERGED in a sent record
+c_plx_flag_split               plx_sticky_cut          SPLIT in a sent record
+c_plx_flag_truncated           plx_cut_extent          TRUNCATED in a sent record
+c_plx_flag_incomplete          plx_back_to_back        INCOMPLETE in a sent record
+c_plx_flag_flushed             plx_flush_full          FLUSHED in a sent record
+c_plx_in_wait                  plx_flush_full          Input item held by the run
+                                                       builder
+c_plx_run_wait                 plx_band                Run held by the
+                                                       association unit
+=============================  ======================  ===========================
