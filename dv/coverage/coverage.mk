@@ -86,12 +86,15 @@ COV_REPORT = $(PYTHON) $(COV_DIR)/cov_report.py --out $(COV_OUT)/report --tool $
 # =============================================================================
 # Plot extractor
 # =============================================================================
-# The runs of test-plx on the simulator's own builds, each with its own
-# coverage file, judged on rtl/plx/ and the cover points of pk_plx_cov.
+# Every run of test-plx, in Verilator alone, on coverage builds with
+# pk_plx_cov bound in. Each run writes its own coverage file, and the merge
+# is judged on rtl/plx/ and the plot extractor rows of the test plan.
 PLX_COV_OUT     := $(BUILD_DIR)/plx_cov
 PLX_COV_JOBS    ?= $(NPROC)
 PLX_COV_EXCLUDE := $(COV_DIR)/plx_exclusions.txt
 PLX_COV_SOURCES := $(PLX_SOURCES) dv/plx/checkers/pk_plx_cov.sv
+# The chain carries the detector's checkers, which need the same waiver as
+# its own coverage build.
 PLX_COV_WAIVE   := $(PLX_VLT_WAIVE) -Wno-SIDEEFFECT
 
 .PHONY: coverage-plx coverage-plx-build coverage-plx-report
