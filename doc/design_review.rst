@@ -276,12 +276,13 @@ The cases named for them are planned and have not yet run.
        for an empty free-id FIFO.
      - Medium
      - The pass returns merge members and dropped closes, at most one id
-       per cycle, into a two-entry return buffer that also takes a report
-       return while it holds at most one id. A queue entry counts as used
-       until its id is accepted. At an allocation at most PLOT_MAX - 1
-       plots are open and the queue holds at most PLOT_MAX ids, so one of
-       the 2 PLOT_MAX ids is free, in the buffer or at the head. An
-       assertion checks it, and the id proof includes merges and drops.
+       per cycle, into a pool of eight flops in front of a spill RAM, which
+       also takes a report return while it holds at most five ids. A queue
+       entry counts as used until its id is accepted. At an allocation at
+       most PLOT_MAX - 1 plots are open and the queue holds at most
+       PLOT_MAX ids, so one of the 2 PLOT_MAX ids is free, in the pool or
+       in the RAM. An assertion checks it, and the id proof includes merges
+       and drops.
      - ``plx_id_churn`` and the formal id property at PLOT_MAX = 8
    * - X12
      - A live boundary at 99 separates plots [98, 99] and [100, 101]. The
