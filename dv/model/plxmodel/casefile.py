@@ -22,7 +22,8 @@ apb.txt        Register accesses in order. ``W <anchor> <addr> <data> <err>``
                neither SWEEP nor FLUSHING. ``c<n>`` is cycle n, counted
                as for ``@``. ``end`` waits until every input beat is
                accepted, STATUS shows neither SWEEP nor FLUSHING and every
-               expected plot record has left.
+               expected plot record has left. ``I <anchor> <level>``
+               checks the irq pin one cycle after the previous access.
 plot_exp.txt   The expected plot record beats, ``<16 hex digits> <tlast>``.
 plots.txt      The same plots, one a line with named fields, for reading.
 
@@ -54,6 +55,9 @@ class CaseFolder:
 
     def read_register(self, anchor, address, data, mask=0xFFFFFFFF):
         self.accesses.append("R %s %03x %08x %08x" % (anchor, address, data & mask, mask))
+
+    def check_irq(self, anchor, level):
+        self.accesses.append("I %s %d" % (anchor, level))
 
     def expect_plots(self, plots):
         self.plots = list(plots)
@@ -140,13 +144,17 @@ def scene_folder(scene):
             elif name == "IDLE":
                 assert offered[index] - offered[index - 1] > STALL_IDLE + 1000
                 model.stall_input()
+            elif name == "READ":
+                register, mask = value
+                folder.read_register(anchor, regs.address(register), model.read(register), mask)
+            elif name == "IRQ":
+                folder.check_irq(anchor, model.irq)
             else:
                 if anchor.startswith("c") and index < total:
                     assert offered[index - 1] + EDGE_MARGIN <= int(anchor[1:]) \
                         <= offered[index] - EDGE_MARGIN, "write %s not between records" % anchor
                 err = model.write(name, value)
-                address = regs.CTRL if name == "CTRL" else regs.FIELDS[name][0]
-                folder.write_register(anchor, address, value, err)
+                folder.write_register(anchor, regs.address(name), value, err)
         if index < total:
             model.beats(scene.records[index].beats())
     assert not model.sink_stalled, "sink still stalled after the last record"
@@ -157,5 +165,12 @@ def scene_folder(scene):
         folder.read_register("end", address, model.counters[name])
     folder.read_register("end", regs.CTRL, regs.CTRL_ENABLE)
     folder.read_register("end", regs.IRQ_STATUS, model.irq_status)
+    for name, value in scene.closing:
+        if name == "READ":
+            folder.read_register("end", regs.address(value[0]), model.read(value[0]), value[1])
+        elif name == "IRQ":
+            folder.check_irq("end", model.irq)
+        else:
+            folder.write_register("end", regs.address(name), value, model.write(name, value))
     folder.expect_plots(model.plots)
     return folder, model

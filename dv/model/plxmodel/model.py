@@ -135,6 +135,7 @@ class Extractor:
         self.flush_pending = False
         self.enabled = False
         self.irq_status = 0
+        self.irq_enable = 0
         self.counters = {name: 0 for name in regs.COUNTERS}
         self.plots = []
         self.closes = []
@@ -160,7 +161,13 @@ class Extractor:
     # Registers
     # -------------------------------------------------------------------------
     def write(self, name, value):
-        """Write a configuration field or CTRL and return pslverr."""
+        """Write a configuration field, CTRL or an interrupt register and return pslverr."""
+        if name == "IRQ_STATUS":
+            self.irq_status &= ~value & regs.IRQ_MASK
+            return 0
+        if name == "IRQ_ENABLE":
+            self.irq_enable = value & regs.IRQ_MASK
+            return 0
         if name == "CTRL":
             self.enable = bool(value & regs.CTRL_ENABLE)
             if value & regs.CTRL_FLUSH:
@@ -171,6 +178,24 @@ class Extractor:
         if not err:
             self.settings[name] = data
         return err
+
+    def read(self, name):
+        """Value of a register that the model keeps, as software reads it."""
+        if name == "ID":
+            return regs.ID_VALUE
+        if name == "PARAM":
+            return self.plot_max
+        if name == "IRQ_STATUS":
+            return self.irq_status
+        if name == "IRQ_ENABLE":
+            return self.irq_enable
+        if name in self.counters:
+            return self.counters[name]
+        return self.settings[name]
+
+    @property
+    def irq(self):
+        return int(self.irq_status & self.irq_enable != 0)
 
     def stall_sink(self, stalled):
         """Hold or release the plot sink. A release lets every plot out."""

@@ -59,6 +59,18 @@ IRQ_PLOT_FULL = 1 << 1
 IRQ_DROPPED = 1 << 2
 IRQ_INPUT_ERR = 1 << 3
 IRQ_FLUSH_DONE = 1 << 4
+IRQ_MASK = 0x1F
+
+ADDRESSES = {"ID": ID, "CTRL": CTRL, "STATUS": STATUS, "PARAM": PARAM,
+             "IRQ_STATUS": IRQ_STATUS, "IRQ_ENABLE": IRQ_ENABLE}
+
+
+def address(name):
+    if name in FIELDS:
+        return FIELDS[name][0]
+    if name in COUNTERS:
+        return COUNTERS[name]
+    return ADDRESSES[name]
 
 
 def reset_settings():

@@ -54,6 +54,9 @@ SEEDS = {
     "plx_gap_az_limits":    7131,
     "plx_split_drop":       7132,
     "plx_close_queue_full": 7133,
+    "plx_err_level":        7134,
+    "plx_extent_first":     7135,
+    "plx_irq":              7136,
 }
 
 # Review rows that each scene covers
@@ -106,10 +109,13 @@ class PlxScene:
     settings are written before the first record, and ENABLE is set with
     them unless enable is false. events are (position, anchor, name, value)
     and take effect before record `position`. A register name is an APB
-    write, issued at the anchor of the case folder's apb.txt. SINK stalls
-    (1) or releases (0) the plot sink, and IDLE marks an input pause long
-    enough for the open sweep to stall. Both need stamped records around
-    them. notes go into params.txt as comments.
+    write, issued at the anchor of the case folder's apb.txt. READ takes a
+    (register, mask) value and IRQ checks the irq pin, both against the
+    model at that point. SINK stalls (1) or releases (0) the plot sink, and
+    IDLE marks an input pause long enough for the open sweep to stall. Both
+    need stamped records around them. closing holds (name, value) events
+    issued at the end, after the counters are read. notes go into
+    params.txt as comments.
     """
     name: str
     seed: int
@@ -121,6 +127,7 @@ class PlxScene:
     ready_pct: int = 100
     params: dict = field(default_factory=dict)
     notes: tuple = ()
+    closing: list = field(default_factory=list)
 
 
 def settings(**fields):
@@ -423,6 +430,31 @@ def plx_malformed(seed=SEEDS["plx_malformed"]):
     return PlxScene("plx_malformed", seed, build.records, settings())
 
 
+def plx_err_level(seed=SEEDS["plx_err_level"]):
+    """Detections whose level is not above their threshold, among good ones.
+
+    Each bad record sits where it would change a plot if it were taken. The
+    one at 61 comes before a good cell at 61, which would then be out of
+    range order. The one that carries a later sequence number would open a
+    sweep and age the open plot out. The last one also repeats the sequence
+    number of the ended sweep and is counted once.
+    """
+    build = StreamBuilder(seq=150, azimuth=0x1500, cells=256)
+    lead_in(build)
+    target = cells(60, (3.0, 4.0, 3.0))
+    build.sweep(target).advance(64)
+    build.sweep([(60, level(3.0), BASE), (61, BASE, BASE), (61, level(4.0), BASE),
+                 (62, BASE - q610(0.5), BASE), (62, level(3.0), BASE),
+                 (64, 0, 0xFFFF)]).advance(64)
+    build.detection(70, BASE, BASE, seq=build.seq + 3)
+    build.sweep(target).advance(64)
+    build.detection(80, BASE - 1, BASE, seq=build.seq - 1)
+    build.sweep(target).advance(64)
+    for _ in range(4):
+        build.sweep([]).advance(64)
+    return PlxScene("plx_err_level", seed, build.records, settings(GAP_AZ=1))
+
+
 # -----------------------------------------------------------------------------
 # Record fields and the plot sink
 # -----------------------------------------------------------------------------
@@ -649,6 +681,27 @@ def plx_extent_merge(seed=SEEDS["plx_extent_merge"]):
                     settings(GAP_R=1, GAP_AZ=2, EXT_AZ=4))
 
 
+def plx_extent_first(seed=SEEDS["plx_extent_first"]):
+    """A plot at EXT_AZ sweeps leads its component, and a higher run joins it.
+
+    The plot's key is below the run's, so the extent test waits for the run.
+    The plot closes with TRUNCATED and the run starts a new plot, which
+    carries TRUNCATED too. The pair at 300 is the same with the run first.
+    """
+    build = StreamBuilder(seq=40, azimuth=0x0A80, cells=512)
+    lead_in(build)
+    low = spots(range(100, 106))
+    pair = spots(range(300, 306))
+    for _ in range(4):
+        build.sweep(low + pair).advance(16)
+    build.sweep(spots(range(103, 110), 3.5) + spots(range(298, 304), 3.5)).advance(16)
+    for _ in range(2):
+        build.sweep(spots(range(103, 110)) + spots(range(298, 304))).advance(16)
+    empties(build, 4, 16)
+    return PlxScene("plx_extent_first", seed, build.records,
+                    settings(GAP_R=1, GAP_AZ=1, EXT_AZ=4))
+
+
 def plx_cut_middle_close(seed=SEEDS["plx_cut_middle_close"]):
     """Two valleys make three plots, and the middle one closes first."""
     build = StreamBuilder(seq=9, azimuth=0x0A00, cells=512)
@@ -810,6 +863,92 @@ def plx_cfar_reset(seed=SEEDS["plx_cfar_reset"]):
               (second_pause, None, "IDLE", 0)]
     return PlxScene("plx_cfar_reset", seed, records, settings(), events=events,
                     params={"watchdog": 2 * STALL_IDLE})
+
+
+# -----------------------------------------------------------------------------
+# Interrupt
+# -----------------------------------------------------------------------------
+IRQ_EVENTS = regs.IRQ_PLOT_FULL | regs.IRQ_DROPPED | regs.IRQ_INPUT_ERR | regs.IRQ_FLUSH_DONE
+
+
+def irq_check(position):
+    """Read IRQ_STATUS without PLOT, whose timing follows the sink, then the pin."""
+    anchor = "r%d" % position
+    return [(position, anchor, "READ", ("IRQ_STATUS", IRQ_EVENTS)),
+            (position, anchor, "IRQ", None)]
+
+
+def irq_clear(position, bits):
+    anchor = "r%d" % position
+    return [(position, anchor, "IRQ_STATUS", bits),
+            (position, anchor, "READ", ("IRQ_STATUS", IRQ_EVENTS)),
+            (position, anchor, "IRQ", None)]
+
+
+def plx_irq(seed=SEEDS["plx_irq"], plot_max=8):
+    """Every interrupt source, masked and unmasked, at a reduced PLOT_MAX.
+
+    PLOT stays masked while records flow, because its bit is set when the
+    sink takes a record and not at a point that the input marks. It is
+    enabled at the end, when every record has left.
+    """
+    build = StreamBuilder(seq=600, azimuth=0x1600, cells=1024)
+    lead_in(build)
+    build.sweep([]).advance(16)
+    opened = len(build.records)
+    build.sweep(spots(range(20, 20 + 10 * (plot_max + 1), 10))).advance(16)
+    full = len(build.records)
+    build.sweep([]).advance(16)
+    build.detection(50, BASE, BASE)
+    erred = len(build.records)
+    build.sweep(spots([50, 51])).advance(16)
+    flushed = len(build.records)
+    build.sweep([]).advance(16)
+    stall = len(build.records)
+    queue_sweeps(build, plot_max + REPORT_HELD + 3, 200)
+    release = len(build.records)
+    build.sweep([]).advance(16)
+    dropped = len(build.records)
+    build.sweep(spots([700])).advance(16)
+    empties(build, 2, 16)
+    records = pace(build.records, gap=DRAIN_GAP)
+
+    every = IRQ_EVENTS | regs.IRQ_PLOT
+    events = [(opened, "r%d" % opened, "READ", ("PARAM", 0xFFFFFFFF)),
+              (opened, "r%d" % opened, "READ", ("IRQ_ENABLE", 0xFFFFFFFF)),
+              (opened, "r%d" % opened, "IRQ_ENABLE", IRQ_EVENTS),
+              (opened, "r%d" % opened, "READ", ("IRQ_ENABLE", 0xFFFFFFFF))]
+    events += irq_check(opened)
+    events += irq_check(full)
+    events += irq_clear(full, regs.IRQ_PLOT_FULL)
+    events += irq_check(erred)
+    events += [(erred, "r%d" % erred, "IRQ_ENABLE", IRQ_EVENTS & ~regs.IRQ_INPUT_ERR),
+               (erred, "r%d" % erred, "IRQ", None),
+               (erred, "r%d" % erred, "IRQ_ENABLE", IRQ_EVENTS)]
+    events += irq_check(erred)
+    events += irq_clear(erred, regs.IRQ_INPUT_ERR)
+    events += [(flushed, "r%d" % flushed, "CTRL", regs.CTRL_ENABLE | regs.CTRL_FLUSH)]
+    events += irq_check(flushed + 1)
+    events += irq_clear(flushed + 1, regs.IRQ_FLUSH_DONE)
+    events += [(stall, None, "SINK", 1), (release, None, "SINK", 0)]
+    events += irq_check(dropped)
+    events += irq_clear(dropped, regs.IRQ_DROPPED | regs.IRQ_PLOT_FULL)
+    closing = [("READ", ("IRQ_STATUS", 0xFFFFFFFF)),
+               ("IRQ", None),
+               ("IRQ_ENABLE", every),
+               ("IRQ", None),
+               ("IRQ_STATUS", regs.IRQ_FLUSH_DONE),
+               ("READ", ("IRQ_STATUS", 0xFFFFFFFF)),
+               ("IRQ", None),
+               ("IRQ_STATUS", every),
+               ("READ", ("IRQ_STATUS", 0xFFFFFFFF)),
+               ("IRQ", None),
+               ("IRQ_ENABLE", 0xFFFFFFE0),
+               ("READ", ("IRQ_ENABLE", 0xFFFFFFFF)),
+               ("READ", ("PARAM", 0xFFFFFFFF))]
+    return PlxScene("plx_irq", seed, records, settings(GAP_AZ=0), events=events,
+                    plot_max=plot_max, params={"report_held": REPORT_HELD},
+                    closing=closing)
 
 
 # -----------------------------------------------------------------------------

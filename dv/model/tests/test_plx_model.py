@@ -270,6 +270,7 @@ def test_scene_folder_writes(name, tmp_path):
     lines = [l for l in open(tmp_path / "plot_exp.txt") if not l.startswith("#")]
     assert len(lines) == 5 * len(model.plots)
     reads = [l for l in open(tmp_path / "apb.txt") if l.startswith("R end")]
-    assert len(reads) == len(regs.COUNTERS) + 2
+    closing = sum(name == "READ" for name, _ in scene.closing)
+    assert len(reads) == len(regs.COUNTERS) + 2 + closing
     params = [l.split() for l in open(tmp_path / "params.txt") if not l.startswith("#")]
     assert all(len(f) == 2 and f[1].isdigit() for f in params)

@@ -284,17 +284,21 @@ module tb_plx;
     while ($fgets(line, fd) > 0) begin
       line_no++;
       if (blank(line)) continue;
-      c = '{write: 0, anchor: ANCHOR_END, at: 0, addr: '0, data: '0, mask: '1, err: 0, line: line_no};
+      c = '{write: 0, pin: 0, anchor: ANCHOR_END, at: 0, addr: '0, data: '0, mask: '1, err: 0,
+            line: line_no};
       err = 0;
       fields = word_count(line);
       kind = "?";
-      if (fields == 5) void'($sscanf(line, "%s %s %h %h %h", kind, anchor, c.addr, c.data, c.mask));
+      if (fields == 3) void'($sscanf(line, "%s %s %h", kind, anchor, c.data));
+      else if (fields == 5) void'($sscanf(line, "%s %s %h %h %h", kind, anchor, c.addr, c.data, c.mask));
       else if (fields == 6) void'($sscanf(line, "%s %s %h %h %h %d", kind, anchor, c.addr, c.data, c.mask, err));
       if (kind == "W" && fields == 5) begin
         c.write = 1;
         err = int'(c.mask);
         c.mask = '1;
-      end else if (kind != "R") begin
+      end else if (kind == "I" && fields == 3) begin
+        c.pin = 1;
+      end else if (kind != "R" || fields < 5) begin
         setup_fail($sformatf("apb.txt line %0d unreadable: %s", line_no, line));
       end
       if (err < 0 || err > 1) setup_fail($sformatf("apb.txt line %0d: pslverr %0d", line_no, err));
@@ -483,6 +487,17 @@ module tb_plx;
           wait_settled();
         end
       endcase
+      // irq is registered, so it follows IRQ_STATUS and IRQ_ENABLE one cycle late
+      if (c.pin) begin
+        @(posedge clk);
+        @(negedge clk);
+        if (irq !== c.data[0])
+          fail($sformatf("irq pin: expected %0d, seen %b %s", c.data[0], irq, where_text()));
+        accesses_done++;
+        apb_pos = i + 1;
+        continue;
+      end
+
       apb_access(c.write, c.addr, c.data, rdata, err);
       want = expected_read(c);
       if (c.write && err !== c.err)

@@ -29,6 +29,7 @@ package tb_plx_pkg;
 
   typedef struct {
     bit          write;
+    bit          pin;
     anchor_e     anchor;
     int          at;
     logic [11:0] addr;
