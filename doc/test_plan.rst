@@ -526,7 +526,7 @@ c_plx_err_short                plx_malformed           tlast on the first or
 c_plx_err_long                 plx_malformed           No tlast on the third beat
 c_plx_err_order                plx_malformed           Range not above the
                                                        previous detection's
-c_plx_err_level                plx_malformed           X0 not above T
+c_plx_err_level                plx_err_level           X0 not above T
 c_plx_err_ended                plx_cfar_reset          Sequence number of the
                                                        last ended sweep
 =============================  ======================  ===========================
@@ -573,7 +573,7 @@ c_plx_cut_live                 plx_cut_first_cell      Run cut at a live boundar
 c_plx_merge                    plx_merge_late          Plot merged into another
 c_plx_split_az                 plx_cut_split           Azimuth split confirmed
 c_plx_close_extent             plx_cut_extent          Plot closed at EXT_AZ
-c_plx_close_extent_first       plx_extent_merge        First plot of a component
+c_plx_close_extent_first       plx_extent_first        First plot of a component
                                                        closed at EXT_AZ when a run
                                                        joins it
 c_plx_close_ageout             plx_gap_az_limits       Plot closed by age on
@@ -606,4 +606,23 @@ c_plx_in_wait                  plx_flush_full          Input item held by the ru
                                                        builder
 c_plx_run_wait                 plx_band                Run held by the
                                                        association unit
+=============================  ======================  ===========================
+
+9.5 Parameters and interrupt
+----------------------------
+
+The interrupt case reads PARAM, raises every IRQ_STATUS source, and clears
+each bit by writing 1. It checks ``irq`` after every event, every
+IRQ_ENABLE write and every clear, one cycle after the last register access,
+against the OR of the bits that the model has set in both registers. The
+PLOT source stays masked until every record has left, because the cycle in
+which it is set depends on the sink.
+
+=============================  ======================  ===========================
+Cover point                    Run                     Event
+=============================  ======================  ===========================
+c_plx_param_read               plx_irq                 PARAM read
+c_plx_irq_enable_write         plx_irq                 IRQ_ENABLE written
+c_plx_irq_set                  plx_irq                 ``irq`` asserted
+c_plx_irq_clear                plx_irq                 ``irq`` deasserted
 =============================  ======================  ===========================

@@ -17,6 +17,11 @@ module pk_plx_cov #(
     input logic        m_axis_tready,
     input logic [63:0] m_axis_tdata,
     input logic        m_axis_tlast,
+    input logic        psel,
+    input logic        penable,
+    input logic        pwrite,
+    input logic [11:0] paddr,
+    input logic        irq,
 
     // input errors
     input logic err_type,
@@ -206,6 +211,24 @@ module pk_plx_cov #(
   cover property (disable iff (!rst_sync_n) out_beat && out_first && m_axis_tdata[FLAG_LSB+PLX_PF_FLUSHED]);
 
   // ===========================================================================
+  // Parameters and interrupt
+  // ===========================================================================
+  logic apb_read;
+  logic apb_write;
+
+  assign apb_read  = psel && penable && !pwrite;
+  assign apb_write = psel && penable && pwrite;
+
+  c_plx_param_read :
+  cover property (disable iff (!rst_sync_n) apb_read && paddr == PLX_REG_PARAM);
+  c_plx_irq_enable_write :
+  cover property (disable iff (!rst_sync_n) apb_write && paddr == PLX_REG_IRQ_ENABLE);
+  c_plx_irq_set :
+  cover property (disable iff (!rst_sync_n) $rose(irq));
+  c_plx_irq_clear :
+  cover property (disable iff (!rst_sync_n) $fell(irq));
+
+  // ===========================================================================
   // Unit handshakes held
   // ===========================================================================
   c_plx_in_wait :
@@ -228,6 +251,11 @@ bind pk_plx pk_plx_cov #(
     .m_axis_tready   (m_axis_tready),
     .m_axis_tdata    (m_axis_tdata),
     .m_axis_tlast    (m_axis_tlast),
+    .psel            (psel),
+    .penable         (penable),
+    .pwrite          (pwrite),
+    .paddr           (paddr),
+    .irq             (irq),
     .err_type        (u_in.u_parse.err_type),
     .err_short       (u_in.u_parse.err_short),
     .err_long        (u_in.u_parse.err_long),
