@@ -1,13 +1,19 @@
 # Papakura-CFAR
 
-Papakura-CFAR is an automatic-censoring CFAR detector for coastal and marine
-surveillance radar. One instance serves one receiver channel. It integrates
-up to 16 sweeps of pulse-compressed I/Q noncoherently, converts every range
-cell to a log2 level, and gives one decision per range cell at a fixed
-latency, with detection and summary reports on an AXI4-Stream port. The RTL
-is Verilog-2005 for one 80 MHz clock on IHP SG13G2.
+Papakura-CFAR holds two blocks for one receiver channel of a coastal and
+marine surveillance radar. The detector `pk_cfar` is an automatic-censoring
+CFAR detector. It integrates up to 16 sweeps of pulse-compressed I/Q
+noncoherently, converts every range cell to a log2 level, and gives one
+decision per range cell at a fixed latency, with detection and summary
+reports on an AXI4-Stream port. The plot extractor `pk_plx` takes those
+reports and forms range-azimuth plots with split and merge, one record per
+target. Both are Verilog-2005 for one 80 MHz clock on IHP SG13G2, and each
+has its own top, file list, specification and tests.
 
-This is release 1.0 of the detector, top module `pk_cfar`.
+The detector is at release 1.0. The plot extractor is complete in function
+and tested, with the open closure items given in its known issues.
+
+## Detector (pk_cfar), release 1.0
 
 ```
  s_axis (I/Q, header) --> pk_ing --[bank 0 | bank 1]--> pk_win --> pk_rank --> pk_cen --> pk_thr --> pk_rpt --> m_axis (reports)
@@ -16,7 +22,7 @@ This is release 1.0 of the detector, top module `pk_cfar`.
  APB4 <--> pk_csr (configuration, tables, status, counters) ----- to every unit ---------------------------------> irq
 ```
 
-## Features
+### Features
 
 - Up to 4,096 range cells per sweep, 1 to 16 sweeps integrated with
   saturation, and a ping-pong sweep buffer in SRAM macros.
@@ -32,7 +38,7 @@ This is release 1.0 of the detector, top module `pk_cfar`.
 - APB4 registers with a shadow set that takes effect at a group boundary,
   counters, a depth histogram with a hold bit, and an interrupt.
 
-## Timing
+### Timing
 
 The decision latency D, from a cell's read out of the sweep buffer to its
 decision on the `dec_*` port, is 53 cycles in every configuration, mode and
@@ -48,7 +54,7 @@ for a few configurations.
 | 8 to 48 | 0 to 4 | 1,024 | 53 | 8,269 |
 | 8 to 48 | 0 to 4 | 4,096 | 53 | 32,845 |
 
-## Measured results
+### Measured results
 
 Release 1.0 of `pk_cfar` was measured on the released RTL with the figures
 below. Each names the make target that measured it, and each target is the
@@ -83,47 +89,7 @@ queue by induction with a 4-record FIFO and a 2-entry summary queue. Only the
 CUT level check is bounded, at 120 cycles. doc/test_plan.rst gives every
 proof with its size.
 
-## Documents
-
-| Document | Contents |
-|---|---|
-| doc/interface.rst | Ports, protocols, registers, error handling, reset |
-| doc/datapath.rst | Detector arithmetic, bit for bit |
-| doc/design.rst | Microarchitecture and unit interfaces |
-| doc/constants.rst | Detection and censoring constants, statistical acceptance |
-| doc/test_plan.rst | Features, cover points and the cases that reach them |
-| doc/design_review.rst | Review findings and the tests that cover them |
-| sw/pk_cfar_regs.h | C register header |
-| tools/README.rst | The team tools and the steps they run |
-
-## Building and testing
-
-The test command is `make check`. It runs lint (Verilator and slang on the
-full-size and the reduced build), the elaboration check, the model, unit and
-top-level tests with the timing measurement, coverage, the formal proofs and
-the mutant table. The stages run side by side on `nproc` cores and share
-their job slots, and every run keeps its log under build/. `make elab` also
-fails on any read that can pass the end of an array. `.ci/run` installs what
-these need and calls `make check`. A full run of `.ci/run` on a clean clone
-took 12 minutes on 8 cores, with other jobs loading the machine.
-
-`scripts/mutants.py run -j N` runs N mutant rows at a time. A row that does
-not build, whose line is gone, or whose test passes the wall-clock limit
-(`--timeout`) fails the run and is not counted as killed.
-
-The statistical acceptance (`make stats`, 12 minutes on 8 shared cores),
-synthesis (`make synth`), layout (`make pnr`, 13 minutes), the gate-level run
-(`make gate`), the edge false-alarm measurement (`make edge-far`) and the
-mutant equivalence proofs (`make mutants-equiv`) run outside `make check`
-because of their run time. Each was run on the released RTL from a clean
-clone, with the results above. The commands of the synthesis tool, the
-router, the simulator and the equivalence checker are kept in tools/, whose
-README gives their versions and which tool runs each step.
-
-The reference model is Python with NumPy and SciPy in dv/model/, and the
-testbench is SystemVerilog in dv/tb/ with bound checkers in dv/checkers/.
-
-## Known issues
+### Known issues
 
 The list below holds every missed target, unmet check, weakness and test
 that does not pass, each with its reason.
@@ -138,3 +104,113 @@ that does not pass, each with its reason.
 | The statistical acceptance accepts on the full row only | The edge rows get too few cells per point (5,712 and 8,160) to accept on, and their figures are reported by `make stats` without a pass band. |
 | The sorter, censoring and log2 unit testbenches have no cycle watchdog | A mutant that hangs one of them ends on the wall-clock limit, which fails the mutant run rather than counting as a kill. No row of the table does so today. |
 | Statistics, synthesis, layout, the gate-level run and the edge measurement are outside `make check` | Their run time. They were run on the released RTL as listed above. |
+
+## Plot extractor (pk_plx)
+
+```
+ pk_cfar m_axis --> s_axis --> pk_plx_in --> pk_plx_run --> pk_plx_asc --> pk_plx_fin --> m_axis (plot records)
+                                  |                          |   ^  \           ^
+                                  |                  [list A | list B] [plot store]
+ APB4 <--> pk_plx_csr (configuration, status, counters) --- to every unit ----------------> irq
+```
+
+### Features
+
+- Takes the detector's record stream unchanged, with sweep boundaries from
+  summaries and from sequence changes, elapsed sweeps across the 16-bit wrap,
+  and INCOMPLETE marking of sweeps that lost records.
+- Runs of detections in range with a gap of up to GAP_R cells, cut at
+  valleys of SPLIT_DROP with hysteresis, at EXT_R cells and at live cut
+  boundaries, which keep targets apart for as long as plots lie on both
+  sides.
+- One streaming association pass per sweep over the ordered list of open
+  plots, with merge, ageing over GAP_AZ missed sweeps, azimuth split and an
+  EXT_AZ extent limit, for up to PLOT_MAX (256) open plots.
+- Range and azimuth centroids rounded exactly to nearest by pipelined
+  dividers, five-beat plot records at one plot per 8 cycles, and a close
+  queue of PLOT_MAX entries so that the association never waits for the
+  plot sink. Drops are counted into the next record.
+- APB4 registers with range checks, FLUSH and ENABLE, counters and an
+  interrupt.
+
+### Measured results
+
+The figures below were measured on the plot extractor's RTL at
+PLOT_MAX = 256 unless stated. Each names the make target that measured it.
+
+| Item | Target | Result | Make target |
+|---|---|---|---|
+| Plot records of every case, bit for bit against the model, both simulators | all pass | 90 of 90 runs | `make test-plx` |
+| Unit tests of the input, run, association, report and register units | all pass | all pass | `make test-plx-units` |
+| Input hold behind the detector, 256 plots flushed between sweeps of 4,096 cells | at most 2 PLOT_MAX + 32 = 544 cycles | 277 cycles | `make perf-plx` |
+| Input FIFO peak and `s_axis_tready` low cycles with the detector as the source | tready never falls | 15 of 128 entries, 0 cycles | `make perf-plx` |
+| Worst pass at L = 64 against the sweep time | within 589 cycles | 516 cycles | `make perf-plx` |
+| Line and branch coverage of rtl/plx/ | 90% | 99.7% and 96.9% | `make coverage-plx` |
+| Test-plan cover points of the plot extractor | all hit | 44 of 44 | `make coverage-plx` |
+| Formal checks at PLOT_MAX = 8: ids never lost or duplicated, lists sorted and disjoint, cells conserved | proved | bounded at depth 20, all pass | `make formal-plx` |
+| Mutant rows of the plot extractor | all killed, at most 2 waived in the table | MUTANT_RESULT | `make mutants` |
+| Synthesis, slow corner, 12.5 ns | no negative slack | +0.366 ns, 70,605 cells with 15 SRAM macros | `make synth-plx` |
+
+### Known issues
+
+| Issue | Reason |
+|---|---|
+| The formal checks of the plot extractor are bounded at depth 20 | Induction and PDR did not finish within 300 s, and the helper invariants over the pass pipeline that induction needs have not been written. Depth 20 covers one whole pass with its closes, not a second pass over a list that the first one wrote. The cell check covers `pk_plx_asc` alone. |
+| The plot extractor is not laid out, and no equivalence check or gate-level run was made of it | It synthesizes to 70,605 cells (55,426 at PLOT_MAX = 16), and `pk_plx_asc` alone to 52,075, over the 40,000 cells of one layout, so it needs to be laid out in pieces smaller than its units. |
+| A pass and the flush after it can last longer than the detector's sweep at L = 4,096 | A pass lasts as long as the detector takes to send the sweep's records, so a flush after it (261 cycles for 256 plots) delays the next sweep by up to 182 cycles. The backlog is 15 FIFO entries and drains within the next pass (`make perf-plx`). |
+| Two plots within GAP_R of each other merge one sweep late when only a run that starts after the upper plot bridges them | The association forms components in stream order, as the interface specification states. It happens only after GAP_R is raised or a boundary is discarded. |
+
+## Documents
+
+| Document | Contents |
+|---|---|
+| doc/interface.rst | Detector ports, protocols, registers, error handling, reset |
+| doc/datapath.rst | Detector arithmetic, bit for bit |
+| doc/design.rst | Detector microarchitecture and unit interfaces |
+| doc/constants.rst | Detection and censoring constants, statistical acceptance |
+| doc/plx_interface.rst | Plot extractor ports, records, plot formation, registers, reset |
+| doc/plx_design.rst | Plot extractor microarchitecture and unit interfaces |
+| doc/test_plan.rst | Features, cover points and the cases that reach them, formal proofs, for both blocks |
+| doc/design_review.rst | Review findings of both blocks and the tests that cover them |
+| sw/pk_cfar_regs.h, sw/pk_plx_regs.h | C register headers |
+| tools/README.rst | The team tools and the steps they run |
+
+## Building and testing
+
+The test command is `make check`. It runs lint (Verilator and slang on the
+detector's full-size and reduced builds and on the plot extractor at
+PLOT_MAX 256 and 8), the elaboration check of both blocks, the model, unit
+and top-level tests of both blocks with the detector's timing measurement,
+the coverage of each block, the formal proofs and the mutant table. The
+stages run side by side on `nproc` cores and share their job slots, and every
+run keeps its log under build/. `make elab` also fails on any read that can
+pass the end of an array. `.ci/run` installs what these need and calls
+`make check`. A full run of `.ci/run` on a clean clone took CHECK_TIME on
+8 cores, with other jobs loading the machine.
+
+A plot extractor case that fails would be listed in
+dv/plx/known_failures.txt with its reason, and `make test-plx` reports it
+without failing. The list is empty, and the target fails on a listed case
+that passes as on an unlisted case that fails.
+
+`scripts/mutants.py run -j N` runs N mutant rows at a time. A row that does
+not build, whose line is gone, or whose test passes the wall-clock limit
+(`--timeout`) fails the run and is not counted as killed.
+
+The statistical acceptance (`make stats`, 12 minutes on 8 shared cores),
+synthesis (`make synth`), layout (`make pnr`, 13 minutes), the gate-level run
+(`make gate`), the edge false-alarm measurement (`make edge-far`) and the
+mutant equivalence proofs (`make mutants-equiv`) run outside `make check`
+because of their run time. Each was run on the detector's released RTL from
+a clean clone, with the results above. The plot extractor's synthesis
+(`make synth-plx`) and its rate measurement behind the detector
+(`make perf-plx`) also run outside `make check`. The commands of the synthesis tool, the
+router, the simulator and the equivalence checker are kept in tools/, whose
+README gives their versions and which tool runs each step.
+
+The reference models are Python with NumPy and SciPy in dv/model/ (pkmodel
+for the detector, plxmodel for the plot extractor). The detector's testbench
+is SystemVerilog in dv/tb/ with bound checkers in dv/checkers/, and the plot
+extractor's is in dv/plx/, with a testbench that chains the detector into the
+plot extractor.
+
