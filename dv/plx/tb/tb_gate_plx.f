@@ -1,0 +1,5 @@
++define+PK_GATE
++incdir+rtl/include
+dv/plx/tb/tb_plx_pkg.sv
+dv/plx/tb/tb_plx.sv
+dv/plx/checkers/pk_plx_port_chk.sv
