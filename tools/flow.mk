@@ -104,18 +104,19 @@ pnr_flow = mkdir -p $(3) && cd $(3) && env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL P
 # links. The proof is strict: an unknown value of the reference must match
 # whatever it holds (golden_x: free), and a reference that holds one at all
 # fails, with its sources listed by ref_x.py. The proof still runs then, so
-# its own verdict is in the log too.
-# $(call eq_run,TOP,ROUTED,STAGES,EQDIR)
+# its own verdict is in the log too. LIBS and SOURCE WORDS default to those
+# of the detector's units.
+# $(call eq_run,TOP,NETLIST,STAGES,EQDIR[,LIBS,SOURCE WORDS,BUDGET_S])
 eq_run = rm -rf $(4) && mkdir -p $(4)/in && cp $(2) $(4)/in/net.v && cp -r $(3) $(4)/in/stages \
-         && gatesyn ref --top $(1) $(foreach l,$(EQ_LIBS),--lib $(l)) -D PK_USE_MACROS -I rtl/include \
+         && gatesyn ref --top $(1) $(foreach l,$(if $(5),$(5),$(EQ_LIBS)),--lib $(l)) -D PK_USE_MACROS \
             --findings $(4)/in/ref.findings --json $(4)/in/ref.json -o $(4)/in/ref.v \
-            $(UNIT_SOURCES) rtl/pk_cfar.v >$(4)/ref.log 2>&1 \
+            $(if $(6),$(6),-I rtl/include $(UNIT_SOURCES) rtl/pk_cfar.v) >$(4)/ref.log 2>&1 \
          || { tail -n 5 $(4)/ref.log; echo "reference of $(1) not written, see $(4)/ref.log"; exit 1; }; \
          printf '%s\n' "input_paths:" "  - ['in/ref.v', 'in/ref.v.boxes']" "  - ['in/net.v', 'in/ref.v.boxes']" \
            "verilog_design1_top: '$(1)'" "verilog_design2_top: '$(1)'" \
-           "liberty_files: [$(subst $(eval) ,$(comma) ,$(foreach l,$(EQ_LIBS),'$(l)'))]" \
+           "liberty_files: [$(subst $(eval) ,$(comma) ,$(foreach l,$(if $(5),$(5),$(EQ_LIBS)),'$(l)'))]" \
            "mode: replace" "golden_x: free" "coarse_cells: true" "clock: ['clk']" \
-           "hints: ['in/stages']" "budget_wall_s: 1800" "report_json: report.json" >$(4)/job.yaml; \
+           "hints: ['in/stages']" "budget_wall_s: $(if $(7),$(7),1800)" "report_json: report.json" >$(4)/job.yaml; \
          ( cd $(4) && eqcheck --config job.yaml >eqcheck.log 2>&1 ); proof=$$?; \
          python3 $(TOOLS_DIR)/ref_x.py $(4)/in/ref.findings $(4)/in/ref.json >$(4)/x_sources.txt 2>&1; unknown=$$?; \
          { echo "$(1) eqcheck exit $$proof"; echo "$(1) unknown-value check exit $$unknown"; sed 's/^/$(1) /' $(4)/x_sources.txt; } >$(4)/verdict.txt; \
@@ -183,3 +184,39 @@ gate: $(SYNTH_SUMMARY)
 	$(PYTHON) dv/model/gen_case.py $(GATE_CASE) $(GATE_DIR)/$(GATE_CASE) --seed $(GATE_SEED)
 	dv/tb/run_case.sh $(GATE_DIR)/gate_$(GATE_CASE).log \
 	    $(call gate_sim_run,-f dv/tb/tb_gate.f $(SYNTH_DIR)/$(SYNTH_TOP).v,tb,$(GATE_SEED),+case=$(GATE_DIR)/$(GATE_CASE) +seed=$(GATE_SEED) +test=case)
+
+# The plot extractor's netlist of synth-plx runs one case at PLOT_MAX=256 in
+# the same way, with its own port checker and the macro families of its RAMs.
+PLX_GATE_DIR  ?= $(BUILD_DIR)/gate/plx
+PLX_GATE_CASE ?= plx_record
+PLX_GATE_SEED ?= 1
+
+.PHONY: gate-plx
+
+gate-plx: $(PLX_SUMMARY)
+	@$(SIM_TOOL_CHECK) || { echo "simulator not found"; exit 1; }
+	@rm -rf $(PLX_GATE_DIR)/$(PLX_GATE_CASE) && mkdir -p $(PLX_GATE_DIR)
+	$(PYTHON) dv/model/gen_plx_case.py $(PLX_GATE_CASE) $(PLX_GATE_DIR)/$(PLX_GATE_CASE)
+	dv/tb/run_case.sh $(PLX_GATE_DIR)/gate_$(PLX_GATE_CASE).log \
+	    $(call gate_sim_run,-f dv/plx/tb/tb_gate_plx.f $(PLX_SYNTH_DIR)/pk_plx.v,tb_plx,$(PLX_GATE_SEED),+case=$(PLX_GATE_DIR)/$(PLX_GATE_CASE) +seed=$(PLX_GATE_SEED) +test=case,$(IHP_PLX_SRAM_MODELS))
+
+# -----------------------------------------------------------------------------
+# Plot extractor netlist against its RTL
+# -----------------------------------------------------------------------------
+# The synthesized netlist of synth-plx is proved equal to the RTL at the same
+# parameters, strictly as in the layout's equivalence step.
+PLX_EQ_DIR      ?= $(BUILD_DIR)/eq/plx
+PLX_EQ_BUDGET_S ?= 1800
+PLX_EQ_LIBS     := $(IHP_SLOW_LIB) $(IHP_PLX_SRAM_SLOW)
+
+.PHONY: eq-plx
+
+eq-plx: $(PLX_SUMMARY) $(TOOLS_DIR)/ref_x.py
+	@$(SYNTH_TOOL_CHECK) || { echo "synthesis tool not found"; exit 1; }
+	@rm -f $(PLX_EQ_DIR).txt
+	@start=$$(date +%s); \
+	    ( $(call eq_run,pk_plx,$(PLX_SYNTH_DIR)/pk_plx.v,$(PLX_SYNTH_DIR)/pk_plx.stages,$(abspath $(PLX_EQ_DIR)),$(PLX_EQ_LIBS),-f $(PLX_SYNTH_LIST) $(addprefix -G ,$(PLX_SYNTH_PARAMS)),$(PLX_EQ_BUDGET_S)) ); \
+	    status=$$?; seconds=$$(( $$(date +%s) - start )); \
+	    [ $$status -eq 0 ] || { echo "eq-plx failed after $$seconds s"; exit 1; }; \
+	    echo "pk_plx netlist equivalent to the RTL at $(PLX_SYNTH_PARAMS), no unknown value in its reference, eq_s $$seconds" \
+	        | tee $(PLX_EQ_DIR).txt

@@ -28,6 +28,8 @@ IHP_CELL_V      := $(IHP_REF)/sg13g2_stdcell/verilog/sg13g2_stdcell.v \
 IHP_SRAM_MODELS := $(IHP_SRAM_V)/RM_IHPSG13_1P_4096x16_c3_bm_bist.v \
                    $(IHP_SRAM_V)/RM_IHPSG13_1P_4096x8_c3_bm_bist.v \
                    $(IHP_SRAM_V)/RM_IHPSG13_1P_core_behavioral_bm_bist.v
+IHP_PLX_SRAM_MODELS := $(foreach m,$(IHP_PLX_SRAMS),$(IHP_SRAM_V)/$(m).v) \
+                       $(IHP_SRAM_V)/RM_IHPSG13_1P_core_behavioral_bm_bist.v
 
 # -----------------------------------------------------------------------------
 # Simulator
@@ -51,9 +53,10 @@ sim_run_random = poppy sim $(SIM_OPTIONS) $(1) --top $(2) --seed $(3) \
                  --two-state=random:$(3) --two-state-module $(5) $(4)
 
 # A netlist runs without its cells' timing, on the functional SRAM models.
-# $(call gate_sim_run,SOURCES,TOP,SEED,PLUSARGS)
+# SRAM_MODELS defaults to the models of the sweep buffer.
+# $(call gate_sim_run,SOURCES,TOP,SEED,PLUSARGS[,SRAM_MODELS])
 gate_sim_run = $(call sim_run,$(1) -nospecify +define+FUNCTIONAL \
-               $(addprefix -v ,$(IHP_CELL_V) $(IHP_SRAM_MODELS)),$(2),$(3),$(4))
+               $(addprefix -v ,$(IHP_CELL_V) $(if $(5),$(5),$(IHP_SRAM_MODELS))),$(2),$(3),$(4))
 
 SIM_TOOL_CHECK  := command -v poppy >/dev/null
 
