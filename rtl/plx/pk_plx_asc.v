@@ -694,16 +694,25 @@ module pk_plx_asc #(
   assign asc_cq_min_sweeps = asc_min_sweeps_q;
   assign asc_open = asc_open_q;
 
+  // The two loads are exclusive, so the hold value is given explicitly to
+  // keep an unknown default out of the reference of the equivalence check.
+  reg [PLX_LOST_W-1:0] asc_lost_nx;
+
+  always @(*) begin
+    asc_lost_nx = asc_lost_q;
+    if (asc_cq_push) begin
+      asc_lost_nx = {PLX_LOST_W{1'b0}};
+    end else if (asc_dropped && (asc_lost_q != LOST_MAX)) begin
+      asc_lost_nx = asc_lost_q + 1'b1;
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       asc_lost_q <= {PLX_LOST_W{1'b0}};
       asc_open_q <= {PLX_OPEN_W{1'b0}};
     end else begin
-      if (asc_cq_push) begin
-        asc_lost_q <= {PLX_LOST_W{1'b0}};
-      end else if (asc_dropped && (asc_lost_q != LOST_MAX)) begin
-        asc_lost_q <= asc_lost_q + 1'b1;
-      end
+      asc_lost_q <= asc_lost_nx;
       asc_open_q <= asc_open_q + {{(PLX_OPEN_W - 1) {1'b0}}, new_plot}
                   - {{(PLX_OPEN_W - 1) {1'b0}}, (end_closed || lh_pop_flush)}
                   - {{(PLX_OPEN_W - 1) {1'b0}}, merge_free};

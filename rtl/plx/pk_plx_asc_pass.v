@@ -224,6 +224,20 @@ module pk_plx_asc_pass #(
   assign pass_end = asc_sel_end;
   assign lh_pop = asc_sel_other && !asc_other_nc && (asc_ptaken_q || !asc_lh_bvalid);
 
+  // Registers with exclusive loads take an explicit next value with the hold
+  // as its default, to keep an unknown default out of the reference of the
+  // equivalence check.
+  reg asc_active_nx;
+
+  always @(*) begin
+    asc_active_nx = asc_active_q;
+    if (asc_sel_start) begin
+      asc_active_nx = 1'b1;
+    end else if (asc_sel_end) begin
+      asc_active_nx = 1'b0;
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       asc_active_q   <= 1'b0;
@@ -232,11 +246,7 @@ module pk_plx_asc_pass #(
       asc_nc_pos_q   <= {PLX_RNG_W{1'b0}};
       asc_nc_kind_q  <= 1'b0;
     end else begin
-      if (asc_sel_start) begin
-        asc_active_q <= 1'b1;
-      end else if (asc_sel_end) begin
-        asc_active_q <= 1'b0;
-      end
+      asc_active_q <= asc_active_nx;
 
       if (asc_sel_start) begin
         asc_ptaken_q <= 1'b0;
@@ -411,6 +421,21 @@ module pk_plx_asc_pass #(
   assign st_rd = member && !asc_stall_s1;
   assign st_rd_id = le_id;
 
+  reg cmp_plot_nx;
+
+  always @(*) begin
+    cmp_plot_nx = cmp_plot_q;
+    if (asc_adv_s1 && !(is_bnd || is_end) && !ageout) begin
+      if (start_new && is_plot) begin
+        cmp_plot_nx = 1'b1;
+      end else if (start_new) begin
+        cmp_plot_nx = 1'b0;
+      end else if (is_plot && p_join) begin
+        cmp_plot_nx = 1'b1;
+      end
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cmp_valid_q      <= 1'b0;
@@ -426,6 +451,7 @@ module pk_plx_asc_pass #(
       cmp_first_inc_q  <= 1'b0;
       asc_bubble_q     <= 1'b0;
     end else begin
+      cmp_plot_q   <= cmp_plot_nx;
       asc_bubble_q <= asc_adv_s1 && trigger && (fin_type == FIN_EXT);
       if (asc_adv_s1) begin
         if (is_bnd || is_end) begin
@@ -435,7 +461,6 @@ module pk_plx_asc_pass #(
         end else if (start_new && is_plot) begin
           cmp_valid_q      <= 1'b1;
           cmp_run_q        <= 1'b0;
-          cmp_plot_q       <= 1'b1;
           cmp_live_q       <= 1'b1;
           cmp_pend_q       <= 1'b1;
           cmp_trunc_q      <= 1'b0;
@@ -446,13 +471,11 @@ module pk_plx_asc_pass #(
         end else if (start_new) begin
           cmp_valid_q <= 1'b1;
           cmp_run_q   <= 1'b1;
-          cmp_plot_q  <= 1'b0;
           cmp_live_q  <= 1'b0;
           cmp_pend_q  <= 1'b0;
           cmp_trunc_q <= 1'b0;
           cmp_max_e_q <= asc_rhi_s1;
         end else if (is_plot && p_join) begin
-          cmp_plot_q <= 1'b1;
           if (!cmp_plot_q || (le_hi > cmp_max_hi_q)) begin
             cmp_max_hi_q <= le_hi;
           end

@@ -228,14 +228,24 @@ module pk_plx_fin #(
     end
   end
 
-  // one store read per slot
+  // One store read per slot. The hold value is given explicitly to keep an
+  // unknown default out of the reference of the equivalence check.
+  reg [SLOT_W-1:0] slot_count_nx;
+
+  always @(*) begin
+    slot_count_nx = slot_count;
+    if (fin_st_rd && asc_st_gnt) begin
+      slot_count_nx = SLOT_RELOAD;
+    end else if (slot_count != {SLOT_W{1'b0}}) begin
+      slot_count_nx = slot_count - 1'b1;
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slot_count <= {SLOT_W{1'b0}};
-    end else if (fin_st_rd && asc_st_gnt) begin
-      slot_count <= SLOT_RELOAD;
-    end else if (slot_count != {SLOT_W{1'b0}}) begin
-      slot_count <= slot_count - 1'b1;
+    end else begin
+      slot_count <= slot_count_nx;
     end
   end
 

@@ -245,13 +245,24 @@ module pk_plx_in #(
       .full   (pf_full)
   );
 
+  // The two loads are exclusive, so the hold value is given explicitly to
+  // keep an unknown default out of the reference of the equivalence check.
+  reg [PF_COUNT_W-1:0] pf_count_nx;
+
+  always @(*) begin
+    pf_count_nx = pf_count;
+    if (fifo_rd_inflight && !seq_pop) begin
+      pf_count_nx = pf_count + 1'b1;
+    end else if (!fifo_rd_inflight && seq_pop) begin
+      pf_count_nx = pf_count - 1'b1;
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pf_count <= {PF_COUNT_W{1'b0}};
-    end else if (fifo_rd_inflight && !seq_pop) begin
-      pf_count <= pf_count + 1'b1;
-    end else if (!fifo_rd_inflight && seq_pop) begin
-      pf_count <= pf_count - 1'b1;
+    end else begin
+      pf_count <= pf_count_nx;
     end
   end
 

@@ -161,67 +161,97 @@ module pk_plx_in_seq #(
   assign seq_stall_end = stall_go;
   assign in_sweep = (sq_state_q == SQ_SWEEP) || (sq_state_q == SQ_PASS);
 
+  // Registers with exclusive loads take an explicit next value with the hold
+  // as its default, to keep an unknown default out of the reference of the
+  // equivalence check.
+  reg [STATE_W-1:0] sq_state_nx;
+  reg sq_prev_done_nx;
+  reg in_enabled_nx;
+  reg [KIND_W-1:0] in_kind_nx;
+  reg in_incomplete_nx;
+
+  always @(*) begin
+    sq_state_nx = sq_state_q;
+    case (sq_state_q)
+      SQ_IDLE: begin
+        if (go_flush) begin
+          sq_state_nx = SQ_FLUSH;
+        end else if (go_start) begin
+          sq_state_nx = SQ_SWEEP;
+        end
+      end
+      SQ_SWEEP: begin
+        if (sweep_done) begin
+          sq_state_nx = in_enabled ? SQ_PASS : SQ_IDLE;
+        end
+      end
+      SQ_PASS: begin
+        if (go_start) begin
+          sq_state_nx = SQ_SWEEP;
+        end else if (asc_pass_done) begin
+          sq_state_nx = SQ_IDLE;
+        end
+      end
+      default: begin
+        if (asc_flush_done) begin
+          sq_state_nx = SQ_IDLE;
+        end
+      end
+    endcase
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sq_state_q <= SQ_IDLE;
     end else begin
-      case (sq_state_q)
-        SQ_IDLE: begin
-          if (go_flush) begin
-            sq_state_q <= SQ_FLUSH;
-          end else if (go_start) begin
-            sq_state_q <= SQ_SWEEP;
-          end
-        end
-        SQ_SWEEP: begin
-          if (sweep_done) begin
-            sq_state_q <= in_enabled ? SQ_PASS : SQ_IDLE;
-          end
-        end
-        SQ_PASS: begin
-          if (go_start) begin
-            sq_state_q <= SQ_SWEEP;
-          end else if (asc_pass_done) begin
-            sq_state_q <= SQ_IDLE;
-          end
-        end
-        default: begin
-          if (asc_flush_done) begin
-            sq_state_q <= SQ_IDLE;
-          end
-        end
-      endcase
+      sq_state_q <= sq_state_nx;
+    end
+  end
+
+  always @(*) begin
+    sq_prev_done_nx = sq_prev_done_q;
+    if (seq_pop) begin
+      sq_prev_done_nx = 1'b0;
+    end else if (end_prev_go) begin
+      sq_prev_done_nx = 1'b1;
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sq_prev_done_q <= 1'b0;
-    end else if (seq_pop) begin
-      sq_prev_done_q <= 1'b0;
-    end else if (end_prev_go) begin
-      sq_prev_done_q <= 1'b1;
+    end else begin
+      sq_prev_done_q <= sq_prev_done_nx;
     end
   end
 
   // ---------------------------------------------------------------------------
   // Enable and incomplete start
   // ---------------------------------------------------------------------------
+  always @(*) begin
+    in_enabled_nx = in_enabled;
+    if (go_start) begin
+      if (csr_enable) begin
+        in_enabled_nx = 1'b1;
+      end
+    end else if ((sq_state_q == SQ_FLUSH) && asc_flush_done && !csr_enable) begin
+      in_enabled_nx = 1'b0;
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       in_enabled     <= 1'b0;
       sq_first_q     <= 1'b1;
       sq_sweep_bad_q <= 1'b0;
       sq_prev_seq_q  <= {PLX_SEQ_W{1'b0}};
-    end else if (go_start) begin
-      sq_first_q     <= 1'b0;
-      sq_sweep_bad_q <= sq_first_q || enable_rise;
-      sq_prev_seq_q  <= hd_seq;
-      if (csr_enable) begin
-        in_enabled <= 1'b1;
+    end else begin
+      in_enabled <= in_enabled_nx;
+      if (go_start) begin
+        sq_first_q     <= 1'b0;
+        sq_sweep_bad_q <= sq_first_q || enable_rise;
+        sq_prev_seq_q  <= hd_seq;
       end
-    end else if ((sq_state_q == SQ_FLUSH) && asc_flush_done && !csr_enable) begin
-      in_enabled <= 1'b0;
     end
   end
 
@@ -273,6 +303,23 @@ module pk_plx_in_seq #(
   wire send_det = in_enabled && det_go;
   wire item_load = send_start || send_end || send_det;
 
+  always @(*) begin
+    in_kind_nx       = in_kind;
+    in_incomplete_nx = in_incomplete;
+    if (out_free) begin
+      if (send_start) begin
+        in_kind_nx       = KIND_START;
+        in_incomplete_nx = 1'b0;
+      end else if (send_end) begin
+        in_kind_nx       = KIND_END;
+        in_incomplete_nx = sq_sweep_bad_q || !sum_go || hd_sum_bad;
+      end else if (send_det) begin
+        in_kind_nx       = KIND_DET;
+        in_incomplete_nx = 1'b0;
+      end
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       in_valid      <= 1'b0;
@@ -281,20 +328,16 @@ module pk_plx_in_seq #(
       in_level      <= {PLX_LVL_W{1'b0}};
       in_weight     <= {PLX_LVL_W{1'b0}};
       in_incomplete <= 1'b0;
-    end else if (out_free) begin
-      in_valid <= item_load;
-      if (send_start) begin
-        in_kind       <= KIND_START;
-        in_incomplete <= 1'b0;
-      end else if (send_end) begin
-        in_kind       <= KIND_END;
-        in_incomplete <= sq_sweep_bad_q || !sum_go || hd_sum_bad;
-      end else if (send_det) begin
-        in_kind       <= KIND_DET;
-        in_range      <= hd_range;
-        in_level      <= hd_level;
-        in_weight     <= hd_weight;
-        in_incomplete <= 1'b0;
+    end else begin
+      in_kind       <= in_kind_nx;
+      in_incomplete <= in_incomplete_nx;
+      if (out_free) begin
+        in_valid <= item_load;
+        if (send_det && !send_start && !send_end) begin
+          in_range  <= hd_range;
+          in_level  <= hd_level;
+          in_weight <= hd_weight;
+        end
       end
     end
   end

@@ -237,10 +237,51 @@ module pk_plx_run #(
   // ---------------------------------------------------------------------------
   // Run state update
   // ---------------------------------------------------------------------------
+  // The start, restart and valley loads are exclusive, so these registers take
+  // an explicit next value with the hold as its default. This keeps an unknown
+  // default out of the reference of the equivalence check.
+  reg [PLX_RNG_W-1:0] cur_lo_nx;
+  reg [CUT_W-1:0] cur_cut_lo_nx;
+  reg cand_valid_nx;
+
+  always @(*) begin
+    cur_lo_nx     = cur_lo_q;
+    cur_cut_lo_nx = cur_cut_lo_q;
+    cand_valid_nx = cand_valid_q;
+    if (start_go || end_emit_run) begin
+      cand_valid_nx = 1'b0;
+    end else if (det_take) begin
+      if (c_restart) begin
+        cur_lo_nx     = hd_range;
+        cur_cut_lo_nx = restart_cut;
+        cand_valid_nx = 1'b0;
+      end else if (c_valley) begin
+        cur_lo_nx     = tail_empty ? hd_range : tail_lo_q;
+        cur_cut_lo_nx = CUT_AT_VALLEY;
+        cand_valid_nx = 1'b0;
+      end else if (c_peak) begin
+        cand_valid_nx = 1'b0;
+      end else if (c_cand) begin
+        cand_valid_nx = 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cur_lo_q     <= {PLX_RNG_W{1'b0}};
+      cur_cut_lo_q <= CUT_NONE;
+      cand_valid_q <= 1'b0;
+    end else begin
+      cur_lo_q     <= cur_lo_nx;
+      cur_cut_lo_q <= cur_cut_lo_nx;
+      cand_valid_q <= cand_valid_nx;
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cur_active_q     <= 1'b0;
-      cur_lo_q         <= {PLX_RNG_W{1'b0}};
       cur_last_q       <= {PLX_RNG_W{1'b0}};
       cur_reach_q      <= {REACH_W{1'b0}};
       cur_cells_q      <= {PLX_RUN_CNT_W{1'b0}};
@@ -248,34 +289,25 @@ module pk_plx_run #(
       cur_swr_q        <= {PLX_RUN_SWR_W{1'b0}};
       cur_peak_q       <= {PLX_LVL_W{1'b0}};
       cur_peak_range_q <= {PLX_RNG_W{1'b0}};
-      cur_cut_lo_q     <= CUT_NONE;
-      cand_valid_q     <= 1'b0;
     end else if (start_go || end_emit_run) begin
       cur_active_q <= 1'b0;
-      cand_valid_q <= 1'b0;
     end else if (det_take) begin
       cur_active_q <= 1'b1;
       cur_last_q   <= hd_range;
       cur_reach_q  <= next_reach;
 
       if (c_restart) begin
-        cur_lo_q         <= hd_range;
         cur_cells_q      <= one_cell;
         cur_sw_q         <= add_w;
         cur_swr_q        <= add_wr;
         cur_peak_q       <= hd_level;
         cur_peak_range_q <= hd_range;
-        cur_cut_lo_q     <= restart_cut;
-        cand_valid_q     <= 1'b0;
       end else if (c_valley) begin
-        cur_lo_q         <= tail_empty ? hd_range : tail_lo_q;
         cur_cells_q      <= tail_cells_nx;
         cur_sw_q         <= tail_sw_nx;
         cur_swr_q        <= tail_swr_nx;
         cur_peak_q       <= hd_level;
         cur_peak_range_q <= hd_range;
-        cur_cut_lo_q     <= CUT_AT_VALLEY;
-        cand_valid_q     <= 1'b0;
       end else begin
         cur_cells_q <= cur_cells_nx;
         cur_sw_q    <= cur_sw_nx;
@@ -283,9 +315,6 @@ module pk_plx_run #(
         if (c_peak) begin
           cur_peak_q       <= hd_level;
           cur_peak_range_q <= hd_range;
-          cand_valid_q     <= 1'b0;
-        end else if (c_cand) begin
-          cand_valid_q <= 1'b1;
         end
       end
     end
