@@ -149,16 +149,16 @@ PLOT_MAX = 256 unless stated. Each names the make target that measured it.
 | Test-plan cover points of the plot extractor | all hit | 44 of 44 | `make coverage-plx` |
 | Formal checks at PLOT_MAX = 8: ids never lost or duplicated, lists sorted and disjoint, cells conserved | proved | bounded at depth 20, all pass | `make formal-plx` |
 | Mutant rows of the plot extractor | all killed, at most 2 waived in the table | MUTANT_RESULT | `make mutants` |
-| Synthesis, slow corner, 12.5 ns | no negative slack | +0.342 ns, 70,845 cells with 15 SRAM macros | `make synth-plx` |
+| Synthesis, slow corner, 12.5 ns | no negative slack | +0.328 ns, 70,825 cells with 15 SRAM macros | `make synth-plx` |
 | Synthesized netlist on `plx_record` from X, control outputs known after reset | passes | passes, 285 beats and 8 plots | `make gate-plx` |
-| Synthesized netlist equal to its RTL, no unknown value in the reference | equal, none | EQ_RESULT | `make eq-plx` |
+| Synthesized netlist equal to its RTL, no unknown value in the reference | equal, none | equal, none | `make eq-plx` |
 
 ### Known issues
 
 | Issue | Reason |
 |---|---|
 | The formal checks of the plot extractor are bounded at depth 20 | Induction and PDR did not finish within 300 s, and the helper invariants over the pass pipeline that induction needs have not been written. Depth 20 covers one whole pass with its closes, not a second pass over a list that the first one wrote. The cell check covers `pk_plx_asc` alone. |
-| The plot extractor is not laid out | It synthesizes to 70,845 cells (55,407 at PLOT_MAX = 16), and `pk_plx_asc` alone to about 52,000, over the 40,000 cells of one layout, so it needs to be laid out in pieces smaller than its units. Its equivalence check and gate-level run therefore take the synthesized netlist. |
+| The plot extractor is not laid out | It synthesizes to 70,825 cells (about 55,400 at PLOT_MAX = 16), and `pk_plx_asc` alone to about 52,000, over the 40,000 cells of one layout, so it needs to be laid out in pieces smaller than its units. Its equivalence check and gate-level run therefore take the synthesized netlist. |
 | A pass and the flush after it can last longer than the detector's sweep at L = 4,096 | A pass lasts as long as the detector takes to send the sweep's records, so a flush after it (261 cycles for 256 plots) delays the next sweep by up to 182 cycles. The backlog is 15 FIFO entries and drains within the next pass (`make perf-plx`). |
 | Two plots within GAP_R of each other merge one sweep late when only a run that starts after the upper plot bridges them | The association forms components in stream order, as the interface specification states. It happens only after GAP_R is raised or a boundary is discarded. |
 
