@@ -37,7 +37,7 @@ include dv/plx/unit/fin/fin.mk
 include dv/plx/unit/csr/csr.mk
 
 .PHONY: check lint lint-verilator lint-slang test test-model test-plx-units elab mutants \
-        mutants-draw mutants-equiv edge-far clean
+        mutants-draw mutants-draw-plx mutants-equiv edge-far clean
 
 # -----------------------------------------------------------------------------
 # Everything CI runs
@@ -132,6 +132,16 @@ mutants:
 
 mutants-draw:
 	$(PYTHON) scripts/mutants.py draw --build $(BUILD_DIR)/mutants
+
+# The plot extractor's rows, drawn by file group in rough proportion to the
+# group's logic lines, as prefixes:count. pk_plx.v holds no operator to draw.
+PLX_MUTANT_DRAWS := pk_plx_in:6 pk_plx_run:2 pk_plx_asc:16 pk_plx_fin,pk_plx_div:4 pk_plx_csr:2
+PLX_MUTANT_SEED  := plot-extractor
+
+mutants-draw-plx:
+	$(foreach draw,$(PLX_MUTANT_DRAWS),$(PYTHON) scripts/mutants.py draw \
+	    --build $(BUILD_DIR)/mutants --units plx --seed $(PLX_MUTANT_SEED) \
+	    --files $(word 1,$(subst :, ,$(draw))) --count $(word 2,$(subst :, ,$(draw))) &&) true
 
 # Rows marked equivalent in the table, proved again. Outside check because the
 # equivalence runs take several minutes each.

@@ -5,9 +5,9 @@
 """Draw one-line faults into dv/mutants/mutants.tsv, or run the table.
 
 draw: lines are drawn with shuf from the RTL, or from the units that --units
-names, half from control logic and half from datapath logic, and each gets
-the first operator of a fixed list that applies to it. Rows are only ever
-appended.
+names and the files whose names begin with a prefix in --files, half from
+control logic and half from datapath logic, and each gets the first operator
+of a fixed list that applies to it. Rows are only ever appended.
 
 run: every row is applied to a copy of the repository's rtl/ folder, with a
 build folder of its own, and its test is run against that copy. Rows run side
@@ -70,6 +70,13 @@ FILE_TESTS = {
     "rtl/win/pk_log2.v": "test-log2",
     "rtl/rank/": "test-rank",
     "rtl/cen/": "test-cen",
+    "rtl/plx/pk_plx_in": "test-plx-in",
+    "rtl/plx/pk_plx_run": "test-plx-run",
+    "rtl/plx/pk_plx_asc": "test-plx-asc",
+    "rtl/plx/pk_plx_fin": "test-plx-fin",
+    "rtl/plx/pk_plx_div": "test-plx-fin",
+    "rtl/plx/pk_plx_csr": "test-plx-csr",
+    "rtl/plx/": "test-plx PLX_SIMS=verilator",
 }
 
 
@@ -80,7 +87,7 @@ def test_for(path):
     return TOP_TEST
 
 
-def rtl_files(units=None):
+def rtl_files(units=None, prefixes=None):
     files = []
     for unit in sorted(os.listdir("rtl")):
         path = os.path.join("rtl", unit)
@@ -90,6 +97,8 @@ def rtl_files(units=None):
             continue
         for name in sorted(os.listdir(path)):
             full = os.path.join(path, name)
+            if prefixes and not name.startswith(tuple(prefixes)):
+                continue
             if (name.endswith(".v") and full not in SKIP_FILES
                     and "generated" not in open(full).read(400)):
                 files.append((unit, full))
@@ -106,9 +115,9 @@ def operator_for(text, start):
     return None, None
 
 
-def candidates(units=None):
+def candidates(units=None, prefixes=None):
     pools = {"control": [], "data": []}
-    for unit, path in rtl_files(units):
+    for unit, path in rtl_files(units, prefixes):
         for number, text in enumerate(open(path), start=1):
             body = text.split("//")[0].rstrip()
             if not body.strip() or SKIP.search(body):
@@ -167,7 +176,10 @@ def draw(args):
     unknown = [unit for unit in units if unit not in known]
     if unknown:
         sys.exit(f"draw: no RTL folder for unit {', '.join(unknown)}")
-    pools = candidates(units)
+    prefixes = [prefix for prefix in args.files.split(",") if prefix]
+    if prefixes and not rtl_files(units, prefixes):
+        sys.exit(f"draw: no RTL file starts with {', '.join(prefixes)}")
+    pools = candidates(units, prefixes)
     new_rows = []
     for kind in args.kinds.split(","):
         pool = [c for c in pools[kind]
@@ -375,6 +387,8 @@ def main():
     parser.add_argument("--build", default="build/mutants")
     parser.add_argument("--ids", default="")
     parser.add_argument("--units", default="")
+    parser.add_argument("--files", default="",
+                        help="file name prefixes that draw takes lines from")
     parser.add_argument("--kinds", default="control,data")
     parser.add_argument("-j", "--jobs", type=int, default=len(os.sched_getaffinity(0)))
     parser.add_argument("--timeout", type=int, default=900,

@@ -42,7 +42,7 @@ PLX_SOURCES := $(wildcard $(PLX_TB_DIR)/*.sv $(PLX_TB_DIR)/*.f dv/plx/checkers/*
 PLX_CHAIN_SOURCES := $(PLX_SOURCES) $(wildcard rtl/*.v rtl/*/*.v dv/checkers/*.sv) $(CFAR_RTL_F)
 PLX_MODEL   := $(wildcard dv/model/*.py dv/model/plxmodel/*.py dv/model/pkmodel/*.py)
 
-.PHONY: test-plx test-plx-case plx-one plx-cases plx-build
+.PHONY: test-plx test-plx-build test-plx-case plx-one plx-cases plx-build
 
 # -----------------------------------------------------------------------------
 # Builds and cases
@@ -85,13 +85,25 @@ plx-cases:
 	    $(foreach c,$(PLX_CHAIN_CASES),$(PLX_CHAIN_DIR)/$(c).stamp)
 
 # Binaries for every PLOT_MAX that the cases ask for, and the chain.
+plx_sizes = sizes=$$(awk '$$1 == "plot_max" { print $$2 }' \
+    $(foreach c,$(plx_all_cases),$(PLX_CASE_DIR)/$(c)/params.txt) /dev/null | sort -u)
+
 plx-build: plx-cases
-	@sizes=$$(awk '$$1 == "plot_max" { print $$2 }' \
-	    $(foreach c,$(plx_all_cases),$(PLX_CASE_DIR)/$(c)/params.txt) /dev/null \
-	    | sort -u); \
+	@$(plx_sizes); \
 	$(if $(plx_vl),$(MAKE) -f $(firstword $(MAKEFILE_LIST)) --no-print-directory -j $(PLX_JOBS) \
 	    $$(for p in $$sizes; do echo $(PLX_OUT)/vl_p$$p/Vtb_plx; done) \
 	    $(if $(PLX_CHAIN_CASES),$(PLX_OUT)/vl_chain/Vtb_chain))
+
+# Every case and build that test-plx runs on, without a run
+test-plx-build: plx-build
+	$(plx_check_sim)
+	@$(if $(filter sim,$(PLX_SIMS)),$(plx_sizes); \
+	for p in $$sizes; do \
+	    $(call sim_build,$(PLX_EXTRA) -f $(PLX_RTL_F) -f $(PLX_TB_DIR)/tb_plx.f -GPLOT_MAX=$$p,tb_plx) \
+	        || exit 1; \
+	done; \
+	$(if $(PLX_CHAIN_CASES),$(call sim_build,$(PLX_EXTRA) -f $(CFAR_RTL_F) -f $(PLX_RTL_F) \
+	    -f $(PLX_TB_DIR)/tb_chain.f,tb_chain),true),true)
 
 # -----------------------------------------------------------------------------
 # One run

@@ -29,7 +29,7 @@ ASC_CASES_S  ?= plx_capacity plx_lost_rejected plx_id_churn plx_same_cycle \
 ASC_SEEDS    ?= 1 2
 ASC_VFLAGS   ?=
 
-.PHONY: test-plx-asc
+.PHONY: test-plx-asc test-plx-asc-build
 
 $(ASC_BUILD)/%.txt: $(ASC_GEN)
 	@mkdir -p $(ASC_BUILD)
@@ -45,6 +45,8 @@ $(ASC_BUILD)/obj_p$(ASC_SMALL)/Vtb: $(ASC_SRCS) $(ASC_F)
 	$(VERILATOR) --binary --timing --assert -Wno-lint -Wno-style $(ASC_VFLAGS) \
 	    -GPLOT_MAX=$(ASC_SMALL) --Mdir $(ASC_BUILD)/obj_p$(ASC_SMALL) --top-module tb \
 	    -f $(ASC_F) -o Vtb
+
+test-plx-asc-build: $(ASC_BUILD)/obj/Vtb $(ASC_BUILD)/obj_p$(ASC_SMALL)/Vtb
 
 test-plx-asc: $(ASC_BUILD)/obj/Vtb $(ASC_BUILD)/obj_p$(ASC_SMALL)/Vtb \
               $(foreach c,$(ASC_CASES) $(ASC_CASES_S),$(ASC_BUILD)/$(c).txt)

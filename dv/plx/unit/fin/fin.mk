@@ -17,7 +17,7 @@ FIN_SIZES  := 8 256
 FIN_VECS   := $(foreach seed,$(FIN_SEEDS),$(FIN_BUILD)/vectors_$(seed).txt)
 FIN_BINS   := $(foreach size,$(FIN_SIZES),$(FIN_BUILD)/obj_$(size)/Vtb)
 
-.PHONY: test-plx-fin
+.PHONY: test-plx-fin test-plx-fin-build
 
 # -----------------------------------------------------------------------------
 # Vectors and the compiled testbench, at the smallest and the default PLOT_MAX
@@ -31,6 +31,8 @@ $(FIN_BUILD)/obj_%/Vtb: $(FIN_SRCS) $(FIN_F)
 	$(VERILATOR) --binary --timing --assert -Wno-lint -Wno-style --x-initial unique \
 	    --x-assign unique -GPLOT_MAX=$* --Mdir $(FIN_BUILD)/obj_$* --top-module tb \
 	    -f $(FIN_F) -o Vtb
+
+test-plx-fin-build: $(FIN_BINS)
 
 # -----------------------------------------------------------------------------
 # Random stalls on every port, the rate with every port ready, and a reset

@@ -17,9 +17,14 @@ PLX_IN_SEEDS  ?= 1 2 3
 PLX_IN_SWEEPS ?= 200
 PLX_IN_VECS   := $(foreach seed,$(PLX_IN_SEEDS),$(PLX_IN_BUILD)/stim_$(seed).txt)
 
-.PHONY: test-plx-in test-plx-in-verilator test-plx-in-sim
+.PHONY: test-plx-in test-plx-in-build test-plx-in-verilator test-plx-in-sim
 
 test-plx-in: test-plx-in-verilator test-plx-in-sim
+
+# Every build that test-plx-in runs on, without a run
+test-plx-in-build: $(PLX_IN_BUILD)/obj/Vtb $(PLX_IN_VECS)
+	$(if $(sim_build),,$(error sim_build is not defined, include the tools make file))
+	$(call sim_build,-f $(PLX_IN_F),tb)
 
 # -----------------------------------------------------------------------------
 # Vectors and the Verilator build

@@ -18,9 +18,14 @@ PLX_RUN_STALL ?= 30
 PLX_RUN_CASES ?= 300
 PLX_RUN_VECS  := $(foreach seed,$(PLX_RUN_SEEDS),$(PLX_RUN_BUILD)/vectors_$(seed).txt)
 
-.PHONY: test-plx-run test-plx-run-verilator test-plx-run-sim
+.PHONY: test-plx-run test-plx-run-build test-plx-run-verilator test-plx-run-sim
 
 test-plx-run: test-plx-run-verilator test-plx-run-sim
+
+# Every build that test-plx-run runs on, without a run
+test-plx-run-build: $(PLX_RUN_BUILD)/obj/Vtb $(PLX_RUN_VECS)
+	$(if $(sim_build),,$(error sim_build is not defined, include the tools make file))
+	$(call sim_build,-f $(PLX_RUN_F),tb)
 
 # -----------------------------------------------------------------------------
 # Vectors and the Verilator build
