@@ -351,12 +351,15 @@ module tb;
   // Item driver
   // ---------------------------------------------------------------------------
   task automatic send(input logic [1:0] kind);
+    int guard = 0;
     run_valid = 1'b1;
     run_kind  = kind;
     #1;
     while (!asc_run_ready) begin
       @(negedge clk);
       #1;
+      guard++;
+      if (guard > 100000) $fatal(1, "run item not taken after %0d cycles", guard);
     end
     @(negedge clk);
     run_valid = 1'b0;

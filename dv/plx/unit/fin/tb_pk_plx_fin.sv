@@ -12,6 +12,7 @@ module tb #(
   localparam IDS = PLX_STORE_DEPTH;
   localparam PLOTS_MAX = 100000;
   localparam TIMEOUT = 2000;
+  localparam PUSH_TIMEOUT = 20000;
 
   // ---------------------------------------------------------------------------
   // Clock, reset and DUT
@@ -203,7 +204,12 @@ module tb #(
     int id;
     int gap;
     int index = 0;
+    int last = 0;
+    int waited = 0;
     while (index < plots && !abort) begin
+      waited = (index == last) ? waited + 1 : 0;
+      last   = index;
+      if (waited > PUSH_TIMEOUT) $fatal(1, "no plot pushed in %0d tries", waited);
       asc_cq_push = 1'b0;
       gap = (rate_mode || index == 0) ? 0 : ($urandom_range(3) == 0 ? $urandom_range(20) : 0);
       repeat (gap) @(negedge clk);
