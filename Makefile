@@ -135,6 +135,8 @@ mutants-draw:
 
 # The plot extractor's rows, drawn by file group in rough proportion to the
 # group's logic lines, as prefixes:count. pk_plx.v holds no operator to draw.
+# A retired row is replaced from its own group and class with the seed
+# plot-extractor-second.
 PLX_MUTANT_DRAWS := pk_plx_in:6 pk_plx_run:2 pk_plx_asc:16 pk_plx_fin,pk_plx_div:4 pk_plx_csr:2
 PLX_MUTANT_SEED  := plot-extractor
 
