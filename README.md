@@ -71,7 +71,7 @@ requirements' figure.
 | OS in Gaussian noise against the closed form | within 3 standard errors | +0.49 and -1.21 | `make stats` |
 | Line and branch coverage of the RTL, 32 runs | 90% | 99.9% and 99.8% | `make coverage` |
 | Test-plan cover points | all hit | 90 of 90 | `make coverage` |
-| Mutant table, 40 deliberate test bugs | all killed, at most 2 waived | 35 killed, 5 proved equivalent, 0 waived | `make mutants`, `make mutants-equiv` |
+| Detector rows of the mutant table, 40 deliberate test bugs | all killed, at most 2 waived in the whole table | 35 killed, 5 proved equivalent, 0 waived | `make mutants`, `make mutants-equiv` |
 | Formal proofs and covers at N = 8 | all decided | all pass, every proof but one unbounded | `make formal` |
 | Synthesis, slow corner, 12.5 ns | no negative slack | +0.096 ns, 159,288 cells | `make synth` |
 | Layout of each unit with the kit's Liberty files, slow and fast corners | routed, no DRC, no negative slack | all eight units met, least setup slack +0.600 ns (pk_exc, slow), least hold slack +0.139 ns (pk_ing, fast) | `make pnr` |
@@ -148,7 +148,7 @@ PLOT_MAX = 256 unless stated. Each names the make target that measured it.
 | Line and branch coverage of rtl/plx/ | 90% | 99.7% and 96.9% | `make coverage-plx` |
 | Test-plan cover points of the plot extractor | all hit | 44 of 44 | `make coverage-plx` |
 | Formal checks at PLOT_MAX = 8: ids never lost or duplicated, lists sorted and disjoint, cells conserved | proved | bounded at depth 20, all pass | `make formal-plx` |
-| Mutant rows of the plot extractor | all killed, at most 2 waived in the table | MUTANT_RESULT | `make mutants` |
+| Mutant rows of the plot extractor, 30 deliberate test bugs (M46 to M79, four retired for not building) | all killed, at most 2 waived in the whole table | 29 killed, 1 waived | `make mutants` |
 | Synthesis, slow corner, 12.5 ns | no negative slack | +0.328 ns, 70,825 cells with 15 SRAM macros | `make synth-plx` |
 | Synthesized netlist on `plx_record` from X, control outputs known after reset | passes | passes, 285 beats and 8 plots | `make gate-plx` |
 | Synthesized netlist equal to its RTL, no unknown value in the reference | equal, none | equal, none | `make eq-plx` |
@@ -160,6 +160,7 @@ PLOT_MAX = 256 unless stated. Each names the make target that measured it.
 | The formal checks of the plot extractor are bounded at depth 20 | Induction and PDR did not finish within 300 s, and the helper invariants over the pass pipeline that induction needs have not been written. Depth 20 covers one whole pass with its closes, not a second pass over a list that the first one wrote. The cell check covers `pk_plx_asc` alone. |
 | The plot extractor is not laid out | It synthesizes to 70,825 cells (about 55,400 at PLOT_MAX = 16), and `pk_plx_asc` alone to about 52,000, over the 40,000 cells of one layout, so it needs to be laid out in pieces smaller than its units. Its equivalence check and gate-level run therefore take the synthesized netlist. |
 | A pass and the flush after it can last longer than the detector's sweep at L = 4,096 | A pass lasts as long as the detector takes to send the sweep's records, so a flush after it (261 cycles for 256 plots) delays the next sweep by up to 182 cycles. The backlog is 15 FIFO entries and drains within the next pass (`make perf-plx`). |
+| Mutant row M61 is waived | The fault only adds reads of boundary bank 0, and the read queue takes RAM data only in the cycle after its own read, so no output changes. This is an argument from the RTL, not a proof, because no miter of the association unit was built. |
 | Two plots within GAP_R of each other merge one sweep late when only a run that starts after the upper plot bridges them | The association forms components in stream order, as the interface specification states. It happens only after GAP_R is raised or a boundary is discarded. |
 
 ## Documents
