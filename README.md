@@ -160,6 +160,7 @@ PLOT_MAX = 256 unless stated. Each names the make target that measured it.
 | The formal checks of the plot extractor are bounded at depth 20 | Induction and PDR did not finish within 300 s, and the helper invariants over the pass pipeline that induction needs have not been written. Depth 20 covers one whole pass with its closes, not a second pass over a list that the first one wrote. The cell check covers `pk_plx_asc` alone. |
 | The plot extractor is not laid out | It synthesizes to 70,825 cells (about 55,400 at PLOT_MAX = 16), and `pk_plx_asc` alone to about 52,000, over the 40,000 cells of one layout, so it needs to be laid out in pieces smaller than its units. Its equivalence check and gate-level run therefore take the synthesized netlist. |
 | A pass and the flush after it can last longer than the detector's sweep at L = 4,096 | A pass lasts as long as the detector takes to send the sweep's records, so a flush after it (261 cycles for 256 plots) delays the next sweep by up to 182 cycles. The backlog is 15 FIFO entries and drains within the next pass (`make perf-plx`). |
+| No top-level case writes a configuration register in the exact cycle a sweep starts | The outcome is specified (the sweep uses the value before the write), but the plot extractor testbench has no anchor at a sweep start, so the race is not driven by any test. |
 | Mutant row M61 is waived | The fault only adds reads of boundary bank 0, and the read queue takes RAM data only in the cycle after its own read, so no output changes. This is an argument from the RTL, not a proof, because no miter of the association unit was built. |
 | Two plots within GAP_R of each other merge one sweep late when only a run that starts after the upper plot bridges them | The association forms components in stream order, as the interface specification states. It happens only after GAP_R is raised or a boundary is discarded. |
 
@@ -188,7 +189,7 @@ the coverage of each block, the formal proofs and the mutant table. The
 stages run side by side on `nproc` cores and share their job slots, and every
 run keeps its log under build/. `make elab` also fails on any read that can
 pass the end of an array. `.ci/run` installs what these need and calls
-`make check`. A full run of `.ci/run` on a clean clone took CHECK_TIME on
+`make check`. A full run of `.ci/run` on a clean clone took 16 minutes on
 8 cores, with other jobs loading the machine.
 
 A plot extractor case that fails would be listed in
