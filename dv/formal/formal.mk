@@ -24,16 +24,16 @@ FORMAL_SBY   := dv/formal
 
 .PHONY: formal formal-all formal-detector formal-no-loss formal-ingest formal-report \
         formal-detector-schedule formal-detector-schedule-cover formal-detector-pipeline \
-        formal-detector-pipeline-cover formal-detector-level formal-ingest-ownership \
-        formal-ingest-data formal-ingest-cover formal-report-frame formal-report-records \
-        formal-report-summaries formal-report-cover
+        formal-detector-pipeline-cover formal-detector-level formal-detector-level-cover \
+        formal-ingest-ownership formal-ingest-data formal-ingest-cover formal-report-frame \
+        formal-report-records formal-report-summaries formal-report-cover
 
 formal:
 	@$(MAKE) --no-print-directory $(if $(filter -j%,$(MAKEFLAGS)),,-j$(FORMAL_JOBS)) formal-all
 	@echo "formal: all proofs passed"
 
-# The bounded level proof takes longest, so it starts first.
-formal-all: formal-detector-level formal-rank formal-detector formal-ingest formal-report \
+# The level cover takes longest, so it starts first.
+formal-all: formal-detector-level-cover formal-rank formal-detector formal-ingest formal-report \
             formal-plx-all
 
 # -----------------------------------------------------------------------------
@@ -44,8 +44,10 @@ formal-all: formal-detector-level formal-rank formal-detector formal-ingest form
 # read, and that no other decision appears. The schedule proof covers the
 # bank read to the slot beat and the pipeline proof the slot beat to the
 # decision port. Each proves, for every cycle, the interface that the other
-# assumes, through registered signals, so the two compose.
-formal-detector: formal-no-loss formal-detector-level
+# assumes, through registered signals, so the two compose. The level proof
+# follows one bank read to its slot beat in every sweep and checks the CUT's
+# range and level there.
+formal-detector: formal-no-loss formal-detector-level formal-detector-level-cover
 
 formal-no-loss: formal-detector-schedule formal-detector-schedule-cover \
                 formal-detector-pipeline formal-detector-pipeline-cover
@@ -67,8 +69,12 @@ formal-detector-pipeline-cover:
 	    $(FORMAL_DIR)/detector_pipeline_cover
 
 formal-detector-level:
-	@$(FORMAL_PROVE) detector-level $(FORMAL_SBY)/detector/detector.sby level_bmc \
+	@$(FORMAL_PROVE) detector-level $(FORMAL_SBY)/detector/detector.sby level_ind \
 	    $(FORMAL_DIR)/detector_level
+
+formal-detector-level-cover:
+	@$(FORMAL_PROVE) detector-level-cover $(FORMAL_SBY)/detector/detector.sby level_cover \
+	    $(FORMAL_DIR)/detector_level_cover
 
 # -----------------------------------------------------------------------------
 # Ingest: bank ownership and hand-over, integration and read-back

@@ -5,7 +5,8 @@
 module pk_detector_seq_formal #(
     parameter WIN_MAX     = 8,
     parameter BUF_DEPTH   = 32,
-    parameter CHECK_LEVEL = 0
+    parameter CHECK_LEVEL = 0,
+    parameter ZERO_DATA   = 0
 ) (
     input logic clk,
     input logic rst_n,
@@ -119,6 +120,10 @@ module pk_detector_seq_formal #(
   logic                win_lead_use;
   logic                win_lag_use;
 
+  // The cover task ties the bank data to zero, which takes the converter out
+  // of its deep unrolling. No data value changes the schedule.
+  wire  [        35:0] bank_data = ZERO_DATA ? 36'd0 : ing_rd_data;
+
   pk_win #(
       .WIN_MAX  (WIN_MAX),
       .BUF_DEPTH(BUF_DEPTH)
@@ -129,7 +134,7 @@ module pk_detector_seq_formal #(
       .csr_g             (csr_g),
       .ing_desc_valid    (ing_desc_valid),
       .ing_desc_len      (ing_desc_len),
-      .ing_rd_data       (ing_rd_data),
+      .ing_rd_data       (bank_data),
       .rpt_busy          (rpt_busy),
       .win_take          (win_take),
       .win_release       (win_release),
@@ -353,15 +358,20 @@ module pk_detector_seq_formal #(
       end
     end else begin : g_level
       // A read picked at random is followed to the slot beat READ_TO_BEAT
-      // cycles later. Bank data is limited to zero and powers of two, which
-      // gives reads distinct levels without a second converter in the proof.
+      // cycles later, with its bank data and the converter's level for it.
+      localparam PICK_CNV = PK_BANK_RD_LAT + PK_LOG2_LAT;
+
       logic              picked_q;
       logic [ADDR_W-1:0] pick_addr_q;
       logic [ AGE_W-1:0] pick_age_q;
       logic [      35:0] pick_power_q;
+      logic [      15:0] pick_cnv_q;
+      logic [       1:0] pick_sweep_q;
+      logic [       1:0] sweeps_q;
       logic [      15:0] pick_level;
+      wire               pick_beat;
 
-      always_comb assume ($countones(ing_rd_data) <= 1);
+      assign pick_beat = win_upd_slot && picked_q && pick_age_q == AGE_W'(READ_TO_BEAT);
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -369,18 +379,25 @@ module pk_detector_seq_formal #(
           pick_addr_q  <= '0;
           pick_age_q   <= '0;
           pick_power_q <= '0;
+          pick_cnv_q   <= '0;
+          pick_sweep_q <= '0;
+          sweeps_q     <= '0;
         end else begin
+          if (win_take && sweeps_q != 2'd3) sweeps_q <= sweeps_q + 1'b1;
           if (!picked_q && pick && win_rd_en) begin
-            picked_q    <= 1'b1;
-            pick_addr_q <= win_rd_addr;
-            pick_age_q  <= AGE_W'(1);
+            picked_q     <= 1'b1;
+            pick_addr_q  <= win_rd_addr;
+            pick_age_q   <= AGE_W'(1);
+            pick_sweep_q <= sweeps_q;
           end else if (picked_q && pick_age_q != AGE_W'(AGE_MAX)) begin
             pick_age_q <= pick_age_q + 1'b1;
           end
-          if (picked_q && pick_age_q == AGE_W'(PK_BANK_RD_LAT)) pick_power_q <= ing_rd_data;
+          if (picked_q && pick_age_q == AGE_W'(PK_BANK_RD_LAT)) pick_power_q <= bank_data;
+          if (picked_q && pick_age_q == AGE_W'(PICK_CNV)) pick_cnv_q <= u_win.u_log2.level;
         end
       end
 
+      // exact level of zero and of a power of two
       always_comb begin
         pick_level = '0;
         for (int i = 0; i < 36; i++) begin
@@ -389,9 +406,18 @@ module pk_detector_seq_formal #(
       end
 
       always_ff @(posedge clk) begin
-        if (rst_n && win_upd_slot && picked_q && pick_age_q == AGE_W'(READ_TO_BEAT)) begin
+        if (rst_n && pick_beat) begin
           a_cut_level :
-          assert (win_cut_range[ADDR_W-1:0] == pick_addr_q && win_cut_level == pick_level);
+          assert (win_cut_range[ADDR_W-1:0] == pick_addr_q && win_cut_level == pick_cnv_q);
+          if ($countones(pick_power_q) <= 1) a_cut_exact : assert (win_cut_level == pick_level);
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        if (rst_n) begin
+          c_level_second : cover (pick_beat && pick_sweep_q == 2'd2);
+          c_level_first_row : cover (pick_beat && pick_sweep_q == 2'd2 && win_cut_first);
+          c_level_last_row : cover (pick_beat && win_cut_last);
         end
       end
     end
