@@ -3,6 +3,7 @@ dv/checkers/pk_fifo_chk.sv
 dv/checkers/pk_ing_chk.sv
 dv/checkers/pk_ing_formal_chk.sv
 dv/checkers/pk_win_chk.sv
+dv/checkers/pk_win_level_chk.sv
 dv/checkers/pk_rank_chk.sv
 dv/checkers/pk_cen_chk.sv
 dv/checkers/pk_exc_chk.sv
