@@ -375,37 +375,38 @@ that many.
 8 Formal proofs
 ===============
 
-``make formal`` proves the ordering, ownership and no-loss properties of the
-block at reduced sizes, side by side in ``FORMAL_JOBS`` jobs (8 by default),
-each proof in its own folder under ``build/formal``. A proof passes only
-when it is decided. A failure, an error, a time-out of 300 seconds or an
-undecided induction fails the target. The reduced depths of the report unit
-are set through the ``pk_rpt`` parameters ``DET_DEPTH`` and ``SUM_DEPTH``,
-whose defaults (16 and 4) are the shipped sizes.
+``make formal`` proves the ordering, ownership, no-loss and CUT level
+properties of the block at reduced sizes, side by side in ``FORMAL_JOBS``
+jobs (8 by default), each proof in its own folder under ``build/formal``.
+A proof passes only when it is decided. A failure, an error, a time-out of
+300 seconds or an undecided induction fails the target. The reduced depths
+of the report unit are set through the ``pk_rpt`` parameters ``DET_DEPTH``
+and ``SUM_DEPTH``, whose defaults (16 and 4) are the shipped sizes.
 
 The induction proofs carry auxiliary invariants that tie the unit's
 pointers, counts, output stage, bank states and queue entries to the
 harness's counts. They are proved together with the properties and are not
 assumed. The proofs, their kind and size, and the times measured by
-``make formal FORMAL_JOBS=2`` (1 minute 48 seconds in all) are given in the
-table below. Every proof passed.
+``make formal FORMAL_JOBS=2`` on a shared machine (3 minutes 24 seconds in
+all, with the cover and plot extractor tasks) are given in the table below.
+Every proof passed.
 
 =========================  =======================  ==========================  ========
 Proof                      Kind                     Size                        Time (s)
 =========================  =======================  ==========================  ========
-rank-prove                 k-induction, depth 3     N = 8                       18
-detector-schedule          k-induction, depth 24    N = 8, L = 24 to 32         4
-detector-pipeline          k-induction, depth 60    N = 8                       6
-detector-level             bounded, depth 120       N = 8, L = 24 to 32         89
-ingest-ownership           PDR                      8-cell buffer, L = 4 to 8   6
-ingest-data                k-induction, depth 10    8-cell buffer, L = 4 to 8   10
-report-frame               k-induction, depth 4     FIFO 4, queue 2             11
-report-records             k-induction, depth 4     FIFO 4, queue 2             9
-report-summaries           k-induction, depth 4     FIFO 4, queue 2             10
+rank-prove                 k-induction, depth 3     N = 8                       31
+detector-schedule          k-induction, depth 24    N = 8, L = 24 to 32         5
+detector-pipeline          k-induction, depth 60    N = 8                       8
+detector-level             k-induction, depth 24    N = 8, L = 24 to 32         7
+ingest-ownership           PDR                      8-cell buffer, L = 4 to 8   8
+ingest-data                k-induction, depth 10    8-cell buffer, L = 4 to 8   24
+report-frame               k-induction, depth 4     FIFO 4, queue 2             18
+report-records             k-induction, depth 4     FIFO 4, queue 2             20
+report-summaries           k-induction, depth 4     FIFO 4, queue 2             22
 =========================  =======================  ==========================  ========
 
-8.1 No cell lost or duplicated
-------------------------------
+8.1 Detector chain
+------------------
 
 ``make formal-no-loss`` proves at N = 8 that every cell 0 to L-1 of a sweep
 read from the bank yields exactly one decision on the ``dec_*`` port, in
@@ -422,6 +423,20 @@ both interfaces are registered outputs, so the assume-guarantee argument
 holds by induction over time. Both proofs assume that the configuration
 changes only while no cell is in flight, which the shadow registers
 guarantee.
+
+``make formal-detector-level`` proves at N = 8 that every slot beat of every
+sweep carries its own cell's range and level. A bank read picked at random
+is followed to the slot beat 9 cycles later, which the schedule proof shows
+to be the beat of the cell read. That beat must carry the read address as
+its range and the level that the converter gave for the read data. Where the
+data is zero or a power of two 2^i, the level must also be exactly i
+(i x 1024 in Q6.10), which keeps the converter in the proof. Its accuracy
+on other data is measured by ``make test-log2``. The proof is a k-induction
+of depth 24 on the schedule harness, with the same auxiliary invariants on
+the sequencer state, tick, phase and window positions. The converter's
+chord table is mapped to logic first. Induction leaves the contents of a
+memory free, so the step would otherwise start from states that hold
+another table.
 
 8.2 Ingest
 ----------
@@ -463,6 +478,9 @@ Cover task                 Reached
 =========================  ===================================================
 detector-schedule-cover    First and second slot beat of a sweep
 detector-pipeline-cover    Two decisions, and a last decision in ACCAD mode
+detector-level-cover       A checked slot beat in a second sweep, at the
+                           first row of a second sweep, and at the last row
+                           of a sweep
 ingest-cover               A full 8-cell sweep written, its last cell read
                            back, a second sweep integrated, saturation, one
                            bank detected while the other integrates
@@ -472,19 +490,25 @@ report-cover               A full detection FIFO, a drop, a full summary
                            sweeps merged into it
 =========================  ===================================================
 
+The level cover checks cycle 320 alone, with the bank data tied to zero,
+because checking every cycle up to it takes longer than the time-out. A
+second sweep of L = 24 reaches its first slot beat at cycle 313 at the
+earliest.
+
 8.5 Assertions in simulation
 ----------------------------
 
 Every property is also written as a concurrent assertion in the bound
-checkers ``pk_ing_formal_chk``, ``pk_rpt_formal_chk`` and
-``pk_cfar_formal_chk``, which run in every top-level case in both
+checkers ``pk_ing_formal_chk``, ``pk_win_level_chk``, ``pk_rpt_formal_chk``
+and ``pk_cfar_formal_chk``, which run in every top-level case in both
 simulators. Yosys takes only immediate assertions, so the harness and the
 checker are two writings of each property under the same name. In the
 report checker ``a_det_beats`` stands for the harness's ``a_det_beat0`` to
 ``a_det_beat2``, and ``a_sum_fields`` for ``a_sum_drops``, ``a_sum_flags``,
 ``a_sum_own_flags``, ``a_sum_time`` and ``a_merged_flags``, because the
 checker compares every record with its expected queue rather than one
-picked record.
+picked record. In the same way ``a_cut_level`` and ``a_cut_exact`` of
+``pk_win_level_chk`` check every slot beat rather than one picked read.
 
 8.6 Plot extractor
 ------------------
