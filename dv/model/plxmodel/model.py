@@ -185,6 +185,8 @@ class Extractor:
             return regs.ID_VALUE
         if name == "PARAM":
             return self.plot_max
+        if name == "STATUS":
+            return self.status()
         if name == "IRQ_STATUS":
             return self.irq_status
         if name == "IRQ_ENABLE":
@@ -192,6 +194,10 @@ class Extractor:
         if name in self.counters:
             return self.counters[name]
         return self.settings[name]
+
+    def status(self):
+        """STATUS between sweeps, with no sweep, flush or discard under way."""
+        return int(self.enabled) << regs.STATUS_ENABLED | len(self.open) << regs.STATUS_OPEN_LSB
 
     @property
     def irq(self):
