@@ -8,21 +8,32 @@ import sys
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
-from plxmodel import scenes  # noqa: E402
+from plxmodel import random_scenes, scenes  # noqa: E402
 from plxmodel.casefile import scene_folder  # noqa: E402
+
+
+SCENES = dict(scenes.SCENES)
+SCENES.update(random_scenes.SCENES)
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("name", help="scene name, or 'list'")
     parser.add_argument("outdir", nargs="?")
+    parser.add_argument("--seed", type=int, help="seed of a random scene, in place of its own")
     args = parser.parse_args()
     if args.name == "list":
-        print("\n".join(sorted(scenes.SCENES)))
+        print("\n".join(sorted(SCENES)))
         return 0
-    if args.name not in scenes.SCENES or args.outdir is None:
-        parser.error("unknown scene or missing outdir (known: %s)" % " ".join(sorted(scenes.SCENES)))
-    folder, _ = scene_folder(scenes.SCENES[args.name]())
+    if args.name == "themes":
+        print("\n".join(random_scenes.THEMES))
+        return 0
+    if args.name not in SCENES or args.outdir is None:
+        parser.error("unknown scene or missing outdir (known: %s)" % " ".join(sorted(SCENES)))
+    if args.seed is not None and args.name not in random_scenes.SCENES:
+        parser.error("--seed is taken by the random scenes only")
+    scene = SCENES[args.name]() if args.seed is None else SCENES[args.name](seed=args.seed)
+    folder, _ = scene_folder(scene)
     folder.write(args.outdir)
     return 0
 
