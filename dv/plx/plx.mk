@@ -36,13 +36,15 @@ PLX_RANDOM_CASES ?= plx_sticky_cut plx_merge_late
 PLX_SINK_CASES   ?= plx_extended_targets plx_split_pair plx_overflow_merged
 PLX_SINK_PCT     ?= 60
 PLX_CHAIN_CASES  ?= smoke_ca ca_family
+# the random scenes also run in PLX_CASES, from the generator's list
+PLX_RAND_THEMES  ?= $(shell $(PYTHON) $(PLX_GEN) themes)
 
 PLX_SOURCES := $(wildcard $(PLX_TB_DIR)/*.sv $(PLX_TB_DIR)/*.f dv/plx/checkers/*.sv \
                rtl/plx/*.v rtl/plx/*/*.v rtl/common/*.v rtl/include/*.vh) $(wildcard $(PLX_RTL_F))
 PLX_CHAIN_SOURCES := $(PLX_SOURCES) $(wildcard rtl/*.v rtl/*/*.v dv/checkers/*.sv) $(CFAR_RTL_F)
 PLX_MODEL   := $(wildcard dv/model/*.py dv/model/plxmodel/*.py dv/model/pkmodel/*.py)
 
-.PHONY: test-plx test-plx-build test-plx-case plx-one plx-cases plx-build
+.PHONY: test-plx test-plx-build test-plx-case plx-one plx-cases plx-build plx-soak
 
 # -----------------------------------------------------------------------------
 # Builds and cases
@@ -295,3 +297,43 @@ perf-plx: $(foreach l,$(PLX_PERF_LENGTHS),$(PLX_PERF_DIR)/cases/$(l).stamp) \
 	            exit status }' $$log || failed=1; \
 	done; \
 	[ $$failed -eq 0 ]
+
+# -----------------------------------------------------------------------------
+# Further seeds of every random scene
+# -----------------------------------------------------------------------------
+# make plx-soak [PLX_SOAK_SEEDS=20] [PLX_SOAK_FIRST=1] [PLX_SIMS=...]
+# Runs each theme of PLX_RAND_THEMES on the seeds PLX_SOAK_FIRST onwards,
+# outside check, and lists every failing theme and seed. A failing seed is
+# kept as a named case before it is reported as a known failure.
+PLX_SOAK_SEEDS ?= 20
+PLX_SOAK_FIRST ?= 1
+PLX_SOAK_OUT   := $(PLX_OUT)/soak
+
+plx-soak:
+	$(plx_check_sim)
+	@$(if $(strip $(PLX_RAND_THEMES)),,echo "plx-soak: no random themes from $(PLX_GEN)"; exit 1;) \
+	mkdir -p $(PLX_SOAK_OUT)/cases $(PLX_SOAK_OUT)/logs; \
+	runs=$(PLX_SOAK_OUT)/runs.txt; results=$(PLX_SOAK_OUT)/results.txt; \
+	: >$$runs; \
+	for t in $(PLX_RAND_THEMES); do \
+	    for k in $$(seq $(PLX_SOAK_FIRST) $$(( $(PLX_SOAK_FIRST) + $(PLX_SOAK_SEEDS) - 1 ))); do \
+	        name=$${t}_s$$k; \
+	        rm -rf $(PLX_SOAK_OUT)/cases/$$name; \
+	        $(PYTHON) $(PLX_GEN) $$t $(PLX_SOAK_OUT)/cases/$$name --seed $$k \
+	            || { echo "plx-soak: $$t seed $$k not generated"; exit 1; }; \
+	        for s in $(PLX_SIMS); do echo "PLX_SIM=$$s PLX_TEST=case PLX_CASE=$$name" >>$$runs; done; \
+	    done; \
+	done; \
+	sizes=$$(awk '$$1 == "plot_max" { print $$2 }' $(PLX_SOAK_OUT)/cases/*/params.txt | sort -u); \
+	$(if $(plx_vl),$(plx_sub) -j $(PLX_JOBS) $$(for p in $$sizes; do echo $(PLX_OUT)/vl_p$$p/Vtb_plx; done) || exit 1;) \
+	xargs -P $(PLX_JOBS) -L 1 $(plx_sub) -s plx-one PLX_CASE_DIR=$(PLX_SOAK_OUT)/cases \
+	    PLX_LOG_DIR=$(PLX_SOAK_OUT)/logs <$$runs >$$results 2>$(PLX_SOAK_OUT)/xargs.err; \
+	total=$$(wc -l <$$runs); passed=$$(grep -c '^PASS ' $$results); \
+	grep -v '^PASS \|^    ' $$results; \
+	status=0; \
+	[ $$(grep -c '^\(PASS\|FAIL\) ' $$results) -eq $$total ] || { echo "plx-soak: results missing for some of $$total runs"; status=1; }; \
+	for c in $$(awk '$$1 == "FAIL" { print $$4 }' $$results | sort -u); do \
+	    echo "plx-soak: failing theme and seed: $${c%_s*} seed $${c##*_s}"; status=1; \
+	done; \
+	echo "plx-soak: $$passed of $$total runs passed, logs in $(PLX_SOAK_OUT)/logs"; \
+	exit $$status
