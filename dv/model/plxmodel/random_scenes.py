@@ -731,5 +731,30 @@ def plx_random_stall(seed=SEEDS["plx_random_stall"], plot_max=8):
                   notes=("sink ready %d %%, stalled from sweep %d to %d" % (ready, first, last),))
 
 
-SCENES = {name: globals()[name] for name in SEEDS}
+# -----------------------------------------------------------------------------
+# Seeds kept from soak runs
+# -----------------------------------------------------------------------------
+# Each seed failed in make plx-soak and is kept as a case of its own.
+KEPT = {
+    "plx_random_capacity_s15": ("plx_random_capacity", 15),
+    "plx_random_capacity_s16": ("plx_random_capacity", 16),
+    "plx_random_config_s4":    ("plx_random_config", 4),
+    "plx_random_config_s12":   ("plx_random_config", 12),
+    "plx_random_config_s17":   ("plx_random_config", 17),
+    "plx_random_errors_s8":    ("plx_random_errors", 8),
+    "plx_random_errors_s11":   ("plx_random_errors", 11),
+    "plx_random_extended_s11": ("plx_random_extended", 11),
+}
+
+
+def kept(name, theme, seed):
+    def scene(seed=seed):
+        out = globals()[theme](seed)
+        out.name = name
+        return out
+    return scene
+
+
 THEMES = tuple(SEEDS)
+SCENES = {name: globals()[name] for name in SEEDS}
+SCENES.update({name: kept(name, *entry) for name, entry in KEPT.items()})
