@@ -694,3 +694,50 @@ c_plx_irq_enable_write         plx_irq                 IRQ_ENABLE written
 c_plx_irq_set                  plx_irq                 ``irq`` asserted
 c_plx_irq_clear                plx_irq                 ``irq`` deasserted
 =============================  ======================  ===========================
+
+9.6 Random scenes
+-----------------
+
+Six cases are constrained random scenes written by
+``dv/model/plxmodel/random_scenes.py``, each on its own fixed seed and each
+run in ``make test-plx`` like the named cases. Targets move in range over a
+span of sweeps with a beam-shaped level in azimuth, some with several
+humps in range or a fade of a few sweeps, among random single-cell
+clutter. Fields that the extractor ignores (mode, depth, the other summary
+flags, lost and dropped counts) are random in every record. Records follow
+the detector's slots of 8 cycles a cell, and every sweep is followed by
+3 PLOT_MAX + 160 cycles for its pass and a flush. A record whose pass
+closes plots waits until the sink has taken every earlier plot, so the
+close queue never fills while the sink is open. Between some sweeps the
+scenes read STATUS, the input, sweep, drop and capacity counters and the
+settled IRQ_STATUS bits. The themes are given in the table below.
+
+=====================  ========  ===================================================
+Case                   PLOT_MAX  Stimulus
+=====================  ========  ===================================================
+plx_random_dense       256       25 to 40 small crowded targets and clutter, random
+                                 legal configuration, merges, splits and cuts
+plx_random_extended    256       Long targets with valleys and bands of clutter,
+                                 EXT_R of 6 to 48 cells and EXT_AZ of 3 to 20 sweeps
+plx_random_capacity    8         12 to 24 targets and dense clutter, so that runs
+                                 are lost at PLOT_MAX
+plx_random_config      256       Legal and refused writes of every configuration
+                                 register between sweeps, and some inside sweeps
+plx_random_errors      256       Malformed records, level, range and sequence
+                                 errors, sequence gaps and a wrap, a sector scan
+                                 through azimuth 0, OVERFLOW and MERGED summaries,
+                                 missing summaries, FLUSH and ENABLE writes inside
+                                 and between sweeps, and a detector that stops
+                                 inside a sweep until it stalls
+plx_random_stall       8         A sink ready percentage of 10 to 95 and one full
+                                 stall over 4 to 16 sweeps that fills the close
+                                 queue
+=====================  ========  ===================================================
+
+The stall theme keeps MIN_CELLS and MIN_SWEEPS at 1, because the
+specification does not say whether the report path discards a rejected plot
+while it holds two plots for a stalled sink. ``make plx-soak`` runs every
+theme on further seeds (``PLX_SOAK_SEEDS``, 20 by default, from
+``PLX_SOAK_FIRST``) in both simulators and lists each failing theme and
+seed. It is not part of ``make check`` and is run before a release. A seed
+that fails there is kept as a named case.
