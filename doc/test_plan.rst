@@ -740,4 +740,7 @@ while it holds two plots for a stalled sink. ``make plx-soak`` runs every
 theme on further seeds (``PLX_SOAK_SEEDS``, 20 by default, from
 ``PLX_SOAK_FIRST``) in both simulators and lists each failing theme and
 seed. It is not part of ``make check`` and is run before a release. A seed
-that fails there is kept as a named case.
+that fails there is kept as a case named after its theme and seed (for
+example ``plx_random_errors_s8``), which ``make test-plx`` runs with the
+named cases. The kept seeds stay out of ``make coverage-plx``, where any
+failing run fails the target, until they pass.

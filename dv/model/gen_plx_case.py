@@ -18,12 +18,15 @@ SCENES.update(random_scenes.SCENES)
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("name", help="scene name, or 'list'")
+    parser.add_argument("name", help="scene name, or 'list', 'kept' or 'themes'")
     parser.add_argument("outdir", nargs="?")
     parser.add_argument("--seed", type=int, help="seed of a random scene, in place of its own")
     args = parser.parse_args()
     if args.name == "list":
-        print("\n".join(sorted(SCENES)))
+        print("\n".join(sorted(set(SCENES) - set(random_scenes.KEPT))))
+        return 0
+    if args.name == "kept":
+        print("\n".join(sorted(random_scenes.KEPT)))
         return 0
     if args.name == "themes":
         print("\n".join(random_scenes.THEMES))

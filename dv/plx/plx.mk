@@ -36,8 +36,10 @@ PLX_RANDOM_CASES ?= plx_sticky_cut plx_merge_late
 PLX_SINK_CASES   ?= plx_extended_targets plx_split_pair plx_overflow_merged
 PLX_SINK_PCT     ?= 60
 PLX_CHAIN_CASES  ?= smoke_ca ca_family
-# the random scenes also run in PLX_CASES, from the generator's list
+# The random themes run in PLX_CASES. Seeds kept from soak runs run in
+# test-plx alone, because coverage-plx fails on any failing run.
 PLX_RAND_THEMES  ?= $(shell $(PYTHON) $(PLX_GEN) themes)
+PLX_KEPT_CASES   ?= $(shell $(PYTHON) $(PLX_GEN) kept)
 
 PLX_SOURCES := $(wildcard $(PLX_TB_DIR)/*.sv $(PLX_TB_DIR)/*.f dv/plx/checkers/*.sv \
                rtl/plx/*.v rtl/plx/*/*.v rtl/common/*.v rtl/include/*.vh) $(wildcard $(PLX_RTL_F))
@@ -78,7 +80,8 @@ $(PLX_CHAIN_DIR)/%.stamp: $(PLX_MODEL)
 
 # The case lists are expanded only here, so that runs of single cases do not
 # call the generators.
-plx_all_cases = $(sort $(PLX_CASES) $(PLX_SINK_CASES) $(PLX_RESET_CASES) $(PLX_RANDOM_CASES))
+plx_all_cases = $(sort $(PLX_CASES) $(PLX_KEPT_CASES) $(PLX_SINK_CASES) $(PLX_RESET_CASES) \
+                      $(PLX_RANDOM_CASES))
 
 plx-cases:
 	@$(if $(strip $(PLX_CASES)),,echo "plx-cases: no plot extractor cases from $(PLX_GEN)"; exit 1;) \
@@ -163,7 +166,7 @@ test-plx: plx-build
 	runs=$(PLX_OUT)/runs.txt; results=$(PLX_OUT)/results.txt; \
 	: >$$runs; \
 	for s in $(PLX_SIMS); do \
-	    for c in $(PLX_CASES); do echo "PLX_SIM=$$s PLX_TEST=case PLX_CASE=$$c PLX_INIT=" >>$$runs; done; \
+	    for c in $(PLX_CASES) $(PLX_KEPT_CASES); do echo "PLX_SIM=$$s PLX_TEST=case PLX_CASE=$$c PLX_INIT=" >>$$runs; done; \
 	    for c in $(PLX_SINK_CASES); do echo "PLX_SIM=$$s PLX_TEST=case PLX_CASE=$$c PLX_INIT= PLX_SINK=$(PLX_SINK_PCT)" >>$$runs; done; \
 	    for c in $(PLX_RESET_CASES); do echo "PLX_SIM=$$s PLX_TEST=reset PLX_CASE=$$c PLX_INIT=" >>$$runs; done; \
 	    for c in $(PLX_RANDOM_CASES); do echo "PLX_SIM=$$s PLX_TEST=case PLX_CASE=$$c PLX_INIT=_random" >>$$runs; done; \
