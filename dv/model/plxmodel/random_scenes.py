@@ -276,6 +276,8 @@ class Stream:
     def at_cycle(self, name, value):
         """A write between the last record so far and the next one."""
         position = len(self.records)
+        if self.records and isinstance(self.records[-1], Summary):
+            self.cycle = max(self.cycle, self.records[-1].cycle + pass_tail(self.plot_max) + 200)
         self.room.add(position)
         self.events.append((position, "c", name, value))
 
