@@ -730,7 +730,7 @@ plx_random_errors      256       Malformed records, level, range and sequence
                                  and between sweeps, and a detector that stops
                                  inside a sweep until it stalls
 plx_random_stall       8         A sink ready percentage of 10 to 95 and one full
-                                 stall over 4 to 16 sweeps that fills the close
+                                 stall over 8 to 20 sweeps that fills the close
                                  queue
 =====================  ========  ===================================================
 

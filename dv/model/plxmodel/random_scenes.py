@@ -719,14 +719,14 @@ def plx_random_stall(seed=SEEDS["plx_random_stall"], plot_max=8):
     tracks = [track(rng, cells, sweeps, (1, 5), (1, 10), (0.5, 5.0), speed=0.5)
               for _ in range(rng.randint(8, 16))]
     first = rng.randint(5, sweeps // 2)
-    last = first + rng.randint(4, 16)
+    last = first + rng.randint(8, 20)
     stream.sweep([])
     for sweep in range(sweeps):
         if sweep == first:
             stream.sink(True)
         if sweep == last:
             stream.sink(False)
-        stream.sweep(field_sweep(stream, tracks, sweep, rng.uniform(0.5, 4.0)))
+        stream.sweep(field_sweep(stream, tracks, sweep, rng.uniform(1.5, 5.0)))
     if last >= sweeps:
         stream.sink(False)
     return finish(stream, "plx_random_stall", seed, fields,
@@ -746,6 +746,19 @@ KEPT = {
     "plx_random_errors_s8":    ("plx_random_errors", 8),
     "plx_random_errors_s11":   ("plx_random_errors", 11),
     "plx_random_extended_s11": ("plx_random_extended", 11),
+    "plx_random_extended_s25": ("plx_random_extended", 25),
+    "plx_random_extended_s27": ("plx_random_extended", 27),
+    "plx_random_extended_s32": ("plx_random_extended", 32),
+    "plx_random_extended_s33": ("plx_random_extended", 33),
+    "plx_random_extended_s35": ("plx_random_extended", 35),
+    "plx_random_extended_s38": ("plx_random_extended", 38),
+    "plx_random_capacity_s32": ("plx_random_capacity", 32),
+    "plx_random_config_s35":   ("plx_random_config", 35),
+    "plx_random_errors_s23":   ("plx_random_errors", 23),
+    "plx_random_stall_s22":    ("plx_random_stall", 22),
+    "plx_random_stall_s32":    ("plx_random_stall", 32),
+    "plx_random_stall_s36":    ("plx_random_stall", 36),
+    "plx_random_stall_s39":    ("plx_random_stall", 39),
 }
 
 
