@@ -8,3 +8,4 @@ rtl/cen/pk_cen_test.v
 rtl/cen/pk_cen.v
 dv/checkers/pk_cen_chk.sv
 dv/unit/cen/tb_pk_cen.sv
+dv/common/tb_cycle_limit.sv

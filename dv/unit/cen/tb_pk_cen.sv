@@ -23,6 +23,15 @@ module tb #(
 
   always #5 clk = ~clk;
 
+  longint cycle_limit = 0;
+
+  tb_cycle_limit #(
+      .TEST("cen")
+  ) u_cycle_limit (
+      .clk  (clk),
+      .limit(cycle_limit)
+  );
+
   logic [      PK_MODE_W-1:0] csr_mode;
   logic                       csr_dir;
   logic [         PK_N_W-1:0] csr_p;
@@ -237,6 +246,28 @@ module tb #(
     rst_n = 1'b1;
   endtask
 
+  // cycles that each record takes at the most, twice over
+  function automatic longint stimulus_cycles(input string path);
+    int     file;
+    string  line;
+    int     first;
+    int     second;
+    longint cycles;
+    file   = $fopen(path, "r");
+    cycles = 0;
+    while ($fgets(line, file) > 0) begin
+      case (line.substr(0, 0))
+        "B": cycles += 1;
+        "S": if ($sscanf(line, "S %h", first) == 1) cycles += first;
+        "C": cycles += DRAIN;
+        "R": if ($sscanf(line, "R %h %h", first, second) == 2) cycles += first + second + 1;
+        default: ;
+      endcase
+    end
+    $fclose(file);
+    return 2 * cycles + 100;
+  endfunction
+
   initial begin
     string path;
     bit after_reset;
@@ -248,6 +279,7 @@ module tb #(
     if (fd == 0) begin
       $fatal(1, "cen: cannot open %s", path);
     end
+    cycle_limit = stimulus_cycles(path);
 
     idle_inputs();
     rank_n        = '0;

@@ -24,6 +24,15 @@ module tb;
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
+  longint cycle_limit = 0;
+
+  tb_cycle_limit #(
+      .TEST("log2")
+  ) u_cycle_limit (
+      .clk  (clk),
+      .limit(cycle_limit)
+  );
+
   // ---------------------------------------------------------------------------
   // Checks
   // ---------------------------------------------------------------------------
@@ -91,6 +100,8 @@ module tb;
     string path;
     int fd;
     int fields;
+    int vectors;
+    string line;
     logic [PK_POW_W-1:0] value;
     logic [PK_LVL_W-1:0] expect_level;
 
@@ -103,6 +114,13 @@ module tb;
     if (!$value$plusargs("vectors=%s", path)) $fatal(1, "log2: no +vectors=FILE given");
     fd = $fopen(path, "r");
     if (fd == 0) $fatal(1, "log2: cannot open %s", path);
+
+    // one vector a cycle, with a margin of twice that
+    vectors = 0;
+    while ($fgets(line, fd) > 0) vectors++;
+    cycle_limit = 2 * (longint'(vectors) + PK_LOG2_LAT) + 100;
+    $fclose(fd);
+    fd = $fopen(path, "r");
 
     // reset
     power = '0;

@@ -8,3 +8,4 @@ rtl/rank/pk_rank_sum.v
 rtl/rank/pk_rank.v
 dv/checkers/pk_rank_chk.sv
 dv/unit/rank/tb_pk_rank.sv
+dv/common/tb_cycle_limit.sv

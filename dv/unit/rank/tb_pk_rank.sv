@@ -119,6 +119,15 @@ module tb;
 
     always #5 clk = ~clk;
 
+    longint cycle_limit = 0;
+
+    tb_cycle_limit #(
+        .TEST ("rank")
+    ) u_cycle_limit (
+        .clk  (clk),
+        .limit(cycle_limit)
+    );
+
     // -------------------------------------------------------------------------
     // Random numbers, the same sequence on every simulator
     // -------------------------------------------------------------------------
@@ -464,12 +473,17 @@ module tb;
     // -------------------------------------------------------------------------
     // Test sequence
     // -------------------------------------------------------------------------
+    // longest sweep that the test draws, with its drain
+    localparam int DIRECTED_SWEEPS = 12;
+    localparam int SWEEP_CYCLES = PK_PROLOGUE + (L_MIN + 120) * PK_SLOT + 40 + 8;
+
     int unsigned seed = 1;
     int          sweeps = 40;
 
     initial begin
         if ($value$plusargs("seed=%d", seed)) rng_state ^= 64'(seed) * 64'h2545_F491_4F6C_DD1D;
         void'($value$plusargs("sweeps=%d", sweeps));
+        cycle_limit = 2 * longint'(DIRECTED_SWEEPS + sweeps) * SWEEP_CYCLES;
         for (int i = 0; i < 8; i++) void'(rnd());
 
         repeat (3) @(posedge clk);

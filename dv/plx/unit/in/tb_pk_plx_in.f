@@ -11,3 +11,4 @@ rtl/plx/pk_plx_in.v
 dv/checkers/pk_fifo_chk.sv
 dv/plx/checkers/pk_plx_in_chk.sv
 dv/plx/unit/in/tb_pk_plx_in.sv
+dv/common/tb_cycle_limit.sv

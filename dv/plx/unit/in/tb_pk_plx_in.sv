@@ -99,6 +99,15 @@ module tb;
 
   always #5 clk = ~clk;
 
+  longint cycle_limit = 0;
+
+  tb_cycle_limit #(
+      .TEST("plx_in")
+  ) u_cycle_limit (
+      .clk  (clk),
+      .limit(cycle_limit)
+  );
+
   // ---------------------------------------------------------------------------
   // Expected items
   // ---------------------------------------------------------------------------
@@ -275,6 +284,8 @@ module tb;
     int want_ok;
     int want_err;
     int want_sweeps;
+    longint beats;
+    longint ends;
 
     // Reset falls after time 0 so that every flop sees the edge
     #1 rst_n = 1'b0;
@@ -298,6 +309,18 @@ module tb;
     if (expect_q.size() == 0 || expect_q[$][0] != "N") $fatal(1, "in: expected file has no totals");
     void'($sscanf(expect_q[$], "N %h %h %h", want_ok, want_err, want_sweeps));
     void'(expect_q.pop_back());
+
+    // Every beat and item takes a cycle with its stalls, and every pass and
+    // flush up to pass_max more.
+    fd = $fopen(stim_path, "r");
+    if (fd == 0) $fatal(1, "in: cannot open %s", stim_path);
+    beats = 0;
+    while ($fgets(line, fd) > 0) beats++;
+    $fclose(fd);
+    ends = 0;
+    foreach (expect_q[i]) if (expect_q[i][0] == "E" || expect_q[i][0] == "F") ends++;
+    cycle_limit = 2 * ((beats + expect_q.size()) * 100 / (100 - stall_pct) +
+                       ends * (pass_max + 2)) + 1000;
 
     repeat (3) @(negedge clk);
     rst_n = 1'b1;

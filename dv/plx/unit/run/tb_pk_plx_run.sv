@@ -93,6 +93,15 @@ module tb;
 
   always #5 clk = ~clk;
 
+  longint cycle_limit = 0;
+
+  tb_cycle_limit #(
+      .TEST("plx_run")
+  ) u_cycle_limit (
+      .clk  (clk),
+      .limit(cycle_limit)
+  );
+
   // ---------------------------------------------------------------------------
   // Case under construction
   // ---------------------------------------------------------------------------
@@ -591,9 +600,34 @@ module tb;
   // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
+  // An item takes a cycle at each end with the stalls on both sides, and a
+  // sweep drains in a few more.
+  localparam int WORKED_ITEMS = 120;
+  localparam int WORKED_SWEEPS = 14;
+
+  function automatic longint stimulus_cycles(input string path);
+    int     file;
+    string  line;
+    longint lines;
+    longint sweeps;
+    lines  = WORKED_ITEMS;
+    sweeps = WORKED_SWEEPS;
+    file   = path == "" ? 0 : $fopen(path, "r");
+    if (file != 0) begin
+      while ($fgets(line, file) > 0) begin
+        lines++;
+        if (line.substr(0, 0) == "E") sweeps++;
+      end
+      $fclose(file);
+    end
+    return 2 * (lines * 4 * 100 / (100 - stall_pct) + sweeps * 64) + 1000;
+  endfunction
+
   initial begin
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("stall=%d", stall_pct));
+    if (!$value$plusargs("vectors=%s", vector_path)) vector_path = "";
+    cycle_limit = stimulus_cycles(vector_path);
     void'($urandom(seed));
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
@@ -612,9 +646,7 @@ module tb;
     case_exact_drop();
     case_no_split();
     case_empty_and_edge();
-    if ($value$plusargs("vectors=%s", vector_path)) begin
-      run_vectors(vector_path);
-    end
+    if (vector_path != "") run_vectors(vector_path);
 
     repeat (20) @(negedge clk);
     $display("run: seed %0d, %0d passed, %0d failed", seed, passed, failed);
