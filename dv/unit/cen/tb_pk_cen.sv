@@ -23,13 +23,8 @@ module tb #(
 
   always #5 clk = ~clk;
 
-  longint cycle_limit = 0;
-
-  tb_cycle_limit #(
-      .TEST("cen")
-  ) u_cycle_limit (
-      .clk  (clk),
-      .limit(cycle_limit)
+  tb_cycle_limit u_cycle_limit (
+      .clk(clk)
   );
 
   logic [      PK_MODE_W-1:0] csr_mode;
@@ -279,7 +274,7 @@ module tb #(
     if (fd == 0) begin
       $fatal(1, "cen: cannot open %s", path);
     end
-    cycle_limit = stimulus_cycles(path);
+    u_cycle_limit.arm("cen", stimulus_cycles(path));
 
     idle_inputs();
     rank_n        = '0;

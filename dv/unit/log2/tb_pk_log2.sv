@@ -24,13 +24,8 @@ module tb;
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
-  longint cycle_limit = 0;
-
-  tb_cycle_limit #(
-      .TEST("log2")
-  ) u_cycle_limit (
-      .clk  (clk),
-      .limit(cycle_limit)
+  tb_cycle_limit u_cycle_limit (
+      .clk(clk)
   );
 
   // ---------------------------------------------------------------------------
@@ -118,7 +113,7 @@ module tb;
     // one vector a cycle, with a margin of twice that
     vectors = 0;
     while ($fgets(line, fd) > 0) vectors++;
-    cycle_limit = 2 * (longint'(vectors) + PK_LOG2_LAT) + 100;
+    u_cycle_limit.arm("log2", 2 * (longint'(vectors) + PK_LOG2_LAT) + 100);
     $fclose(fd);
     fd = $fopen(path, "r");
 

@@ -119,13 +119,8 @@ module tb;
 
     always #5 clk = ~clk;
 
-    longint cycle_limit = 0;
-
-    tb_cycle_limit #(
-        .TEST ("rank")
-    ) u_cycle_limit (
-        .clk  (clk),
-        .limit(cycle_limit)
+    tb_cycle_limit u_cycle_limit (
+        .clk(clk)
     );
 
     // -------------------------------------------------------------------------
@@ -483,7 +478,7 @@ module tb;
     initial begin
         if ($value$plusargs("seed=%d", seed)) rng_state ^= 64'(seed) * 64'h2545_F491_4F6C_DD1D;
         void'($value$plusargs("sweeps=%d", sweeps));
-        cycle_limit = 2 * longint'(DIRECTED_SWEEPS + sweeps) * SWEEP_CYCLES;
+        u_cycle_limit.arm("rank", 2 * longint'(DIRECTED_SWEEPS + sweeps) * SWEEP_CYCLES);
         for (int i = 0; i < 8; i++) void'(rnd());
 
         repeat (3) @(posedge clk);

@@ -99,13 +99,8 @@ module tb;
 
   always #5 clk = ~clk;
 
-  longint cycle_limit = 0;
-
-  tb_cycle_limit #(
-      .TEST("plx_in")
-  ) u_cycle_limit (
-      .clk  (clk),
-      .limit(cycle_limit)
+  tb_cycle_limit u_cycle_limit (
+      .clk(clk)
   );
 
   // ---------------------------------------------------------------------------
@@ -319,8 +314,8 @@ module tb;
     $fclose(fd);
     ends = 0;
     foreach (expect_q[i]) if (expect_q[i][0] == "E" || expect_q[i][0] == "F") ends++;
-    cycle_limit = 2 * ((beats + expect_q.size()) * 100 / (100 - stall_pct) +
-                       ends * (pass_max + 2)) + 1000;
+    u_cycle_limit.arm("plx_in", 2 * ((beats + expect_q.size()) * 100 / (100 - stall_pct) +
+                                     ends * (pass_max + 2)) + 1000);
 
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
