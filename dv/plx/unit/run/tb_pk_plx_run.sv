@@ -93,13 +93,8 @@ module tb;
 
   always #5 clk = ~clk;
 
-  longint cycle_limit = 0;
-
-  tb_cycle_limit #(
-      .TEST("plx_run")
-  ) u_cycle_limit (
-      .clk  (clk),
-      .limit(cycle_limit)
+  tb_cycle_limit u_cycle_limit (
+      .clk(clk)
   );
 
   // ---------------------------------------------------------------------------
@@ -174,12 +169,13 @@ module tb;
     expect_q.push_back(item);
   endtask
 
-  task automatic expect_mark(logic [1:0] kind, bit incomplete);
+  task automatic expect_mark(logic [1:0] kind, bit incomplete, bit in_front);
     item_t item;
     item = '{default: '0};
     item.kind = kind;
     item.incomplete = incomplete;
-    expect_q.push_back(item);
+    if (in_front) expect_q.push_front(item);
+    else expect_q.push_back(item);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -308,6 +304,8 @@ module tb;
   task automatic run_sweep(string name, int gap, int drop, int ext, bit incomplete);
     int cycles;
     case_name = name;
+    expect_mark(KIND_START, 1'b0, 1'b1);
+    expect_mark(KIND_END, incomplete, 1'b0);
     in_cfg_gap_r = 2'(gap);
     in_cfg_split_drop = 16'(drop);
     in_cfg_ext_r = 8'(ext);
@@ -336,188 +334,108 @@ module tb;
   endtask
 
   // ---------------------------------------------------------------------------
-  // Cases
+  // Cases worked by hand
   // ---------------------------------------------------------------------------
-  // Worked example 9.1, sweep 10: valley at 103 confirmed by 105
-  task automatic case_example_10();
-    int levels[7] = '{48, 72, 60, 52, 56, 76, 48};
-    for (int i = 0; i < 7; i++) add_det(100 + i, eighths(levels[i]));
-    expect_mark(KIND_START, 1'b0);
-    expect_run(100, 103, CUT_NONE, CUT_VALLEY, 1'b1);
-    expect_run(104, 106, CUT_VALLEY, CUT_NONE, 1'b0);
-    expect_mark(KIND_END, 1'b0);
-    check_sums(0, 1, 24'h3400, 24'h2A00);
-    run_sweep("example 9.1 sweep 10", 0, 16'h0800, 64, 1'b0);
-  endtask
+  // Levels and SPLIT_DROP are in eighths. Cells are listed from the first
+  // range, with 0 for a cell without a detection. A boundary is a position
+  // and its kind (V valley, E extent). A run is lo-hi and its cut kinds below
+  // and above (N none, V valley, E extent), with + where it makes a new cut.
+  // Sums are the totals of the first two runs as the worked example gives them.
+  typedef struct {
+    string name;
+    int    gap;
+    int    drop;
+    int    ext;
+    bit    incomplete;
+    string cells;
+    string boundaries;
+    string runs;
+    string sums;
+  } worked_t;
 
-  // Worked example 9.1, sweep 11: shallow valley, cut by the live boundary
-  task automatic case_example_11();
-    int levels[7] = '{56, 68, 64, 62, 61, 69, 56};
-    for (int i = 0; i < 7; i++) add_det(100 + i, eighths(levels[i]));
-    add_boundary(103, PLX_CUT_VALLEY);
-    expect_mark(KIND_START, 1'b0);
-    expect_run(100, 103, CUT_NONE, CUT_VALLEY, 1'b0);
-    expect_run(104, 106, CUT_VALLEY, CUT_NONE, 1'b0);
-    expect_mark(KIND_END, 1'b0);
-    check_sums(0, 1, 24'h3D00, 24'h2D00);
-    run_sweep("example 9.1 sweep 11", 0, 16'h0800, 64, 1'b0);
-  endtask
+  localparam int WORKED = 14;
 
-  // Worked example 9.2, sweep 20: two runs apart by two missing cells
-  task automatic case_example_20();
-    add_det(200, eighths(64));
-    add_det(201, eighths(64));
-    add_det(204, eighths(72));
-    add_det(205, eighths(64));
-    expect_mark(KIND_START, 1'b0);
-    expect_run(200, 201, CUT_NONE, CUT_NONE, 1'b0);
-    expect_run(204, 205, CUT_NONE, CUT_NONE, 1'b0);
-    expect_mark(KIND_END, 1'b0);
-    run_sweep("example 9.2 sweep 20", 1, 16'h0800, 64, 1'b0);
-  endtask
+  worked_t worked[WORKED] = '{
+      '{"example 9.1 sweep 10", 0, 16, 64, 0, "100 48 72 60 52 56 76 48", "",
+        "100-103 NV+ 104-106 VN", "3400 2A00"},
+      '{"example 9.1 sweep 11", 0, 16, 64, 0, "100 56 68 64 62 61 69 56", "103V",
+        "100-103 NV 104-106 VN", "3D00 2D00"},
+      '{"example 9.2 sweep 20", 1, 16, 64, 0, "200 64 64 0 0 72 64", "",
+        "200-201 NN 204-205 NN", ""},
+      '{"example 9.2 sweep 21", 1, 16, 64, 1, "200 64 68 64 64 72 64", "",
+        "200-205 NN", ""},
+      '{"extent", 0, 16, 3, 0, "10 40 40 40 40 40 40 40", "",
+        "10-12 NE+ 13-15 EE+ 16-16 EN", ""},
+      '{"stale boundaries", 1, 16, 64, 0, "30 40 44 0 40 0 0 0 0 0 0 0 40 40", "5E 20V 22E 40V",
+        "30-33 NN 41-42 NN", ""},
+      '{"crossing", 3, 16, 64, 0, "50 40 0 0 40 0 0 0 0 0 0 40 40", "51E 52V 60V",
+        "50-50 NE 53-53 EN 60-60 NV 61-61 VN", ""},
+      '{"two valleys", 0, 16, 64, 0, "0 80 40 48 52 64 44 61", "",
+        "0-1 NV+ 2-5 VV+ 6-6 VN", ""},
+      '{"quick valley", 0, 16, 64, 0, "300 80 40 64 60", "",
+        "300-301 NV+ 302-303 VN", ""},
+      '{"candidate tie", 0, 16, 64, 0, "600 80 40 40 64", "",
+        "600-601 NV+ 602-603 VN", ""},
+      '{"exact drop", 0, 16, 64, 0, "400 64 48 64 0 0 0 0 0 0 0 64 49 64", "",
+        "400-401 NV+ 402-402 VN 410-412 NN", ""},
+      '{"no split", 0, 0, 64, 0, "500 72 72 32 33 72 80", "",
+        "500-505 NN", ""},
+      '{"empty sweep", 0, 16, 64, 1, "", "", "", ""},
+      '{"last cell", 3, 16, 1, 0, "4095 60", "100V", "4095-4095 NN", ""}
+  };
 
-  // Worked example 9.2, sweep 21: one run, the dip at 202 is too shallow
-  task automatic case_example_21();
-    int levels[6] = '{64, 68, 64, 64, 72, 64};
-    for (int i = 0; i < 6; i++) add_det(200 + i, eighths(levels[i]));
-    expect_mark(KIND_START, 1'b0);
-    expect_run(200, 205, CUT_NONE, CUT_NONE, 1'b0);
-    expect_mark(KIND_END, 1'b1);
-    run_sweep("example 9.2 sweep 21", 1, 16'h0800, 64, 1'b1);
-  endtask
-
-  // Extent cuts every three cells, with the cut kinds on both sides
-  task automatic case_extent();
-    for (int i = 0; i < 7; i++) add_det(10 + i, eighths(40));
-    expect_mark(KIND_START, 1'b0);
-    expect_run(10, 12, CUT_NONE, CUT_EXTENT, 1'b1);
-    expect_run(13, 15, CUT_EXTENT, CUT_EXTENT, 1'b1);
-    expect_run(16, 16, CUT_EXTENT, CUT_NONE, 1'b0);
-    expect_mark(KIND_END, 1'b0);
-    run_sweep("extent", 0, 16'h0800, 3, 1'b0);
-  endtask
-
-  // Boundaries below the run are popped, one in the gap ends no run with a cut
-  task automatic case_stale_boundaries();
-    add_det(30, eighths(40));
-    add_det(31, eighths(44));
-    add_det(33, eighths(40));
-    add_det(41, eighths(40));
-    add_det(42, eighths(40));
-    add_boundary(5, PLX_CUT_EXTENT);
-    add_boundary(20, PLX_CUT_VALLEY);
-    add_boundary(22, PLX_CUT_EXTENT);
-    add_boundary(40, PLX_CUT_VALLEY);
-    expect_mark(KIND_START, 1'b0);
-    expect_run(30, 33, CUT_NONE, CUT_NONE, 1'b0);
-    expect_run(41, 42, CUT_NONE, CUT_NONE, 1'b0);
-    expect_mark(KIND_END, 1'b0);
-    run_sweep("stale boundaries", 1, 16'h0800, 64, 1'b0);
-  endtask
-
-  // Live boundaries inside the gap and at the run's last cell; the lowest one cuts
-  task automatic case_crossing();
-    add_det(50, eighths(40));
-    add_det(53, eighths(40));
-    add_det(60, eighths(40));
-    add_det(61, eighths(40));
-    add_boundary(51, PLX_CUT_EXTENT);
-    add_boundary(52, PLX_CUT_VALLEY);
-    add_boundary(60, PLX_CUT_VALLEY);
-    expect_mark(KIND_START, 1'b0);
-    expect_run(50, 50, CUT_NONE, CUT_EXTENT, 1'b0);
-    expect_run(53, 53, CUT_EXTENT, CUT_NONE, 1'b0);
-    expect_run(60, 60, CUT_NONE, CUT_VALLEY, 1'b0);
-    expect_run(61, 61, CUT_VALLEY, CUT_NONE, 1'b0);
-    expect_mark(KIND_END, 1'b0);
-    run_sweep("crossing", 3, 16'h0800, 64, 1'b0);
-  endtask
-
-  // Two valleys in one run, the first confirmed after a tail of two cells
-  task automatic case_two_valleys();
-    int levels[7] = '{80, 40, 48, 52, 64, 44, 61};
-    for (int i = 0; i < 7; i++) add_det(i, eighths(levels[i]));
-    expect_mark(KIND_START, 1'b0);
-    expect_run(0, 1, CUT_NONE, CUT_VALLEY, 1'b1);
-    expect_run(2, 5, CUT_VALLEY, CUT_VALLEY, 1'b1);
-    expect_run(6, 6, CUT_VALLEY, CUT_NONE, 1'b0);
-    expect_mark(KIND_END, 1'b0);
-    run_sweep("two valleys", 0, 16'h0800, 64, 1'b0);
-  endtask
-
-  // Equal lows keep the earlier candidate, so the cut falls after it
-  task automatic case_candidate_tie();
-    add_det(600, eighths(80));
-    add_det(601, eighths(40));
-    add_det(602, eighths(40));
-    add_det(603, eighths(64));
-    expect_mark(KIND_START, 1'b0);
-    expect_run(600, 601, CUT_NONE, CUT_VALLEY, 1'b1);
-    expect_run(602, 603, CUT_VALLEY, CUT_NONE, 1'b0);
-    expect_mark(KIND_END, 1'b0);
-    run_sweep("candidate tie", 0, 16'h0800, 64, 1'b0);
-  endtask
-
-  // The cell after the valley confirms it at once
-  task automatic case_quick_valley();
-    add_det(300, eighths(80));
-    add_det(301, eighths(40));
-    add_det(302, eighths(64));
-    add_det(303, eighths(60));
-    expect_mark(KIND_START, 1'b0);
-    expect_run(300, 301, CUT_NONE, CUT_VALLEY, 1'b1);
-    expect_run(302, 303, CUT_VALLEY, CUT_NONE, 1'b0);
-    expect_mark(KIND_END, 1'b0);
-    run_sweep("quick valley", 0, 16'h0800, 64, 1'b0);
-  endtask
-
-  // A drop of exactly D on both sides confirms, one eighth less does not
-  task automatic case_exact_drop();
-    add_det(400, eighths(64));
-    add_det(401, eighths(48));
-    add_det(402, eighths(64));
-    add_det(410, eighths(64));
-    add_det(411, eighths(49));
-    add_det(412, eighths(64));
-    expect_mark(KIND_START, 1'b0);
-    expect_run(400, 401, CUT_NONE, CUT_VALLEY, 1'b1);
-    expect_run(402, 402, CUT_VALLEY, CUT_NONE, 1'b0);
-    expect_run(410, 412, CUT_NONE, CUT_NONE, 1'b0);
-    expect_mark(KIND_END, 1'b0);
-    run_sweep("exact drop", 0, 16'h0800, 64, 1'b0);
-  endtask
-
-  // SPLIT_DROP of 0 never splits; equal peaks keep the first
-  task automatic case_no_split();
-    int levels[6] = '{72, 72, 32, 33, 72, 80};
-    for (int i = 0; i < 6; i++) add_det(500 + i, eighths(levels[i]));
-    expect_mark(KIND_START, 1'b0);
-    expect_run(500, 505, CUT_NONE, CUT_NONE, 1'b0);
-    expect_mark(KIND_END, 1'b0);
-    run_sweep("no split", 0, 0, 64, 1'b0);
-  endtask
-
-  // A sweep without detections, and one with a single cell at range 4095
-  task automatic case_empty_and_edge();
-    expect_mark(KIND_START, 1'b0);
-    expect_mark(KIND_END, 1'b1);
-    run_sweep("empty sweep", 0, 16'h0800, 64, 1'b1);
-    add_det(4095, eighths(60));
-    add_boundary(100, PLX_CUT_VALLEY);
-    expect_mark(KIND_START, 1'b0);
-    expect_run(4095, 4095, CUT_NONE, CUT_NONE, 1'b0);
-    expect_mark(KIND_END, 1'b0);
-    run_sweep("last cell", 3, 16'h0800, 1, 1'b0);
-  endtask
-
-  // Totals of the first two expected runs, as given in the worked example
-  task automatic check_sums(int first, int second, logic [23:0] sw_first, logic [23:0] sw_second);
-    int base;
-    base = expect_q.size() - 4;
-    if (expect_q[base+1+first].sw != sw_first || expect_q[base+1+second].sw != sw_second) begin
-      failed++;
-      $display("run: %s expected sums disagree with the worked example", case_name);
+  function automatic void words(input string text, ref string list[$]);
+    int start;
+    list.delete();
+    start = 0;
+    for (int i = 0; i <= text.len(); i++) begin
+      if (i == text.len() || text[i] == " ") begin
+        if (i > start) list.push_back(text.substr(start, i - 1));
+        start = i + 1;
+      end
     end
+  endfunction
+
+  function automatic logic [1:0] cut_kind(input byte letter);
+    case (letter)
+      "V": return CUT_VALLEY;
+      "E": return CUT_EXTENT;
+      default: return CUT_NONE;
+    endcase
+  endfunction
+
+  task automatic run_worked(input worked_t w);
+    string       list[$];
+    int          first;
+    int          value;
+    int          lo;
+    int          hi;
+    logic [23:0] sw_first;
+    logic [23:0] sw_second;
+
+    case_name = w.name;
+    words(w.cells, list);
+    foreach (list[i]) begin
+      value = list[i].atoi();
+      if (i == 0) first = value;
+      else if (value != 0) add_det(first + i - 1, eighths(value));
+    end
+    words(w.boundaries, list);
+    foreach (list[i]) add_boundary(list[i].atoi(), list[i][list[i].len()-1] == "E");
+    words(w.runs, list);
+    for (int i = 0; i + 1 < list.size(); i += 2) begin
+      lo = list[i].atoi();
+      hi = lo;
+      for (int k = 0; k < list[i].len(); k++)
+        if (list[i][k] == "-") hi = list[i].substr(k + 1, list[i].len() - 1).atoi();
+      expect_run(lo, hi, cut_kind(list[i+1][0]), cut_kind(list[i+1][1]), list[i+1].len() > 2);
+    end
+    if ($sscanf(w.sums, "%h %h", sw_first, sw_second) == 2 &&
+        (expect_q[0].sw != sw_first || expect_q[1].sw != sw_second)) begin
+      failed++;
+      $display("run: %s expected sums disagree with the worked example", w.name);
+    end
+    run_sweep(w.name, w.gap, w.drop * 128, w.ext, w.incomplete);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -543,10 +461,7 @@ module tb;
       case (line.substr(
           0, 0
       ))
-        "C": begin
-          void'($sscanf(line, "C %h %h %h", gap, drop, ext));
-          expect_mark(KIND_START, 1'b0);
-        end
+        "C": void'($sscanf(line, "C %h %h %h", gap, drop, ext));
         "X": begin
           void'($sscanf(line, "X %h %h", value[0], value[1]));
           add_boundary(value[0], value[1][0]);
@@ -584,7 +499,6 @@ module tb;
           expect_q.push_back(item);
         end
         "E": begin
-          expect_mark(KIND_END, 1'b0);
           cases++;
           run_sweep($sformatf("random case %0d", cases), gap, drop, ext, 1'b0);
         end
@@ -603,7 +517,6 @@ module tb;
   // An item takes a cycle at each end with the stalls on both sides, and a
   // sweep drains in a few more.
   localparam int WORKED_ITEMS = 120;
-  localparam int WORKED_SWEEPS = 14;
 
   function automatic longint stimulus_cycles(input string path);
     int     file;
@@ -611,7 +524,7 @@ module tb;
     longint lines;
     longint sweeps;
     lines  = WORKED_ITEMS;
-    sweeps = WORKED_SWEEPS;
+    sweeps = WORKED;
     file   = path == "" ? 0 : $fopen(path, "r");
     if (file != 0) begin
       while ($fgets(line, file) > 0) begin
@@ -627,25 +540,13 @@ module tb;
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("stall=%d", stall_pct));
     if (!$value$plusargs("vectors=%s", vector_path)) vector_path = "";
-    cycle_limit = stimulus_cycles(vector_path);
+    u_cycle_limit.arm("plx_run", stimulus_cycles(vector_path));
     void'($urandom(seed));
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     repeat (2) @(negedge clk);
 
-    case_example_10();
-    case_example_11();
-    case_example_20();
-    case_example_21();
-    case_extent();
-    case_stale_boundaries();
-    case_crossing();
-    case_two_valleys();
-    case_quick_valley();
-    case_candidate_tie();
-    case_exact_drop();
-    case_no_split();
-    case_empty_and_edge();
+    foreach (worked[i]) run_worked(worked[i]);
     if (vector_path != "") run_vectors(vector_path);
 
     repeat (20) @(negedge clk);
