@@ -39,7 +39,8 @@ PLX_CHAIN_CASES  ?= smoke_ca ca_family
 
 PLX_SOURCES := $(wildcard $(PLX_TB_DIR)/*.sv $(PLX_TB_DIR)/*.f dv/plx/checkers/*.sv \
                rtl/plx/*.v rtl/plx/*/*.v rtl/common/*.v rtl/include/*.vh) $(wildcard $(PLX_RTL_F))
-PLX_CHAIN_SOURCES := $(PLX_SOURCES) $(wildcard rtl/*.v rtl/*/*.v dv/checkers/*.sv) $(CFAR_RTL_F)
+PLX_CHAIN_SOURCES := $(PLX_SOURCES) $(wildcard rtl/*.v rtl/*/*.v dv/checkers/*.sv) $(CFAR_RTL_F) \
+                     dv/tb/tb_pkg.sv dv/tb/tb_cfar_dut.svh dv/tb/tb_cfar_host.svh
 PLX_MODEL   := $(wildcard dv/model/*.py dv/model/plxmodel/*.py dv/model/pkmodel/*.py)
 
 .PHONY: test-plx test-plx-build test-plx-case plx-one plx-cases plx-build

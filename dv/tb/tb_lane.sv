@@ -35,80 +35,7 @@ module tb_lane #(
   // ===========================================================================
   // DUT
   // ===========================================================================
-  logic        s_axis_tvalid;
-  logic        s_axis_tready;
-  logic [47:0] s_axis_tdata;
-  logic        s_axis_tuser;
-  logic        s_axis_tlast;
-  logic        trig;
-  logic        psel;
-  logic        penable;
-  logic        pwrite;
-  logic [11:0] paddr;
-  logic [31:0] pwdata;
-  logic [ 3:0] pstrb;
-  logic [ 2:0] pprot;
-  logic [31:0] prdata;
-  logic        pready;
-  logic        pslverr;
-  logic        dec_valid;
-  logic        dec_hit;
-  logic [11:0] dec_range;
-  logic [15:0] dec_level;
-  logic [15:0] dec_threshold;
-  logic [ 5:0] dec_depth;
-  logic        dec_first;
-  logic        dec_last;
-  logic [15:0] dec_seq;
-  logic        m_axis_tvalid;
-  logic        m_axis_tready;
-  logic [63:0] m_axis_tdata;
-  logic        m_axis_tlast;
-  logic        irq;
-
-  // A netlist has no parameters, so the gate-level build takes the defaults.
-`ifdef PK_GATE
-  pk_cfar dut (
-`else
-  pk_cfar #(
-      .WIN_MAX  (WIN_MAX),
-      .BUF_DEPTH(BUF_DEPTH)
-  ) dut (
-`endif
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .s_axis_tvalid(s_axis_tvalid),
-      .s_axis_tready(s_axis_tready),
-      .s_axis_tdata (s_axis_tdata),
-      .s_axis_tuser (s_axis_tuser),
-      .s_axis_tlast (s_axis_tlast),
-      .trig         (trig),
-      .timebase     (timebase),
-      .psel         (psel),
-      .penable      (penable),
-      .pwrite       (pwrite),
-      .paddr        (paddr),
-      .pwdata       (pwdata),
-      .pstrb        (pstrb),
-      .pprot        (pprot),
-      .prdata       (prdata),
-      .pready       (pready),
-      .pslverr      (pslverr),
-      .dec_valid    (dec_valid),
-      .dec_hit      (dec_hit),
-      .dec_range    (dec_range),
-      .dec_level    (dec_level),
-      .dec_threshold(dec_threshold),
-      .dec_depth    (dec_depth),
-      .dec_first    (dec_first),
-      .dec_last     (dec_last),
-      .dec_seq      (dec_seq),
-      .m_axis_tvalid(m_axis_tvalid),
-      .m_axis_tready(m_axis_tready),
-      .m_axis_tdata (m_axis_tdata),
-      .m_axis_tlast (m_axis_tlast),
-      .irq          (irq)
-  );
+`include "tb_cfar_dut.svh"
 
   // ===========================================================================
   // Case data
@@ -117,8 +44,6 @@ module tb_lane #(
   string      tag;
   string      declog_name;
   int         declog_fd = 0;
-  stim_cmd_t  stim_q[$];
-  apb_cmd_t   apb_q[$];
   dec_rec_t   dec_q[$];
   rpt_rec_t   rpt_q[$];
 
@@ -137,8 +62,6 @@ module tb_lane #(
   logic       active;
   logic       directed;
   logic       dir_stall;
-  logic       beat_trig;
-  logic       trig_pulse;
   logic       drops_allowed;
   logic       stalling;
   logic       hung;
@@ -146,12 +69,6 @@ module tb_lane #(
   int         release_count;
   logic [63:0] rng_state;
 
-  int         stim_line;
-  int         apb_line;
-  bit         stim_end;
-  bit         apb_end;
-  string      stim_barrier[$];
-  string      apb_barrier[$];
   bit         last_seen[int];
   bit         first_seen[int];
 
@@ -181,8 +98,7 @@ module tb_lane #(
   int         spacing_min;
   int         spacing_max;
 
-  assign trig = trig_pulse | (beat_trig & s_axis_tvalid & s_axis_tready);
-  assign pprot = 3'b000;
+`include "tb_cfar_host.svh"
 
   // ===========================================================================
   // Reporting
@@ -195,6 +111,10 @@ module tb_lane #(
       $display("TB FAIL %s stopped after %0d errors, first: %s", tag, errors, first_error);
       $fatal(1, "%s too many errors", tag);
     end
+  endfunction
+
+  function automatic void setup_fail(input string msg);
+    $fatal(1, "%s %s", tag, msg);
   endfunction
 
   function automatic string dec_text(input dec_rec_t d);
@@ -216,6 +136,7 @@ module tb_lane #(
 
   task automatic load_params();
     int    fd;
+    int    line_no;
     string line;
     string key;
     int    value;
@@ -225,10 +146,9 @@ module tb_lane #(
     watchdog       = 100000;
     case_instances = 1;
     seed           = 1;
-    fd = $fopen({case_dir, "/params.txt"}, "r");
-    if (fd == 0) $fatal(1, "%s cannot open %s/params.txt", tag, case_dir);
-    while ($fgets(line, fd) > 0) begin
-      if (line.len() == 0 || line.getc(0) == "#") continue;
+    fd = open_case_file({case_dir, "/params.txt"});
+    line_no = 0;
+    while (next_line(fd, line_no, line)) begin
       if ($sscanf(line, "%s %d", key, value) != 2) continue;
       case (key)
         "seed":             seed = value;
@@ -243,71 +163,14 @@ module tb_lane #(
     $fclose(fd);
   endtask
 
-  task automatic load_stim();
-    int        fd;
-    int        line_no;
-    string     line;
-    stim_cmd_t c;
-    fd = $fopen(lane_file("stim"), "r");
-    if (fd == 0) $fatal(1, "%s cannot open %s", tag, lane_file("stim"));
-    line_no = 0;
-    while ($fgets(line, fd) > 0) begin
-      line_no++;
-      if (line.len() == 0 || line.getc(0) == "#" || line.getc(0) == "\n") continue;
-      c = '{kind: line.getc(0), user: 0, last: 0, trig: 0, data: '0, count: 0, label: "", line: line_no};
-      case (c.kind)
-        "S": if ($sscanf(line, "S %d %d %d %h", c.user, c.last, c.trig, c.data) != 4) c.kind = "?";
-        "G", "D": if ($sscanf(line.substr(1, line.len() - 1), "%d", c.count) != 1) c.kind = "?";
-        "B": if ($sscanf(line, "B %s", c.label) != 1) c.kind = "?";
-        "T", "E": ;
-        default: c.kind = "?";
-      endcase
-      if (c.kind == "?") $fatal(1, "%s %s line %0d unreadable: %s", tag, lane_file("stim"), line_no, line);
-      stim_q.push_back(c);
-    end
-    $fclose(fd);
-  endtask
-
-  task automatic load_apb();
-    int       fd;
-    int       line_no;
-    string    line;
-    apb_cmd_t c;
-    fd = $fopen(lane_file("apb"), "r");
-    if (fd == 0) $fatal(1, "%s cannot open %s", tag, lane_file("apb"));
-    line_no = 0;
-    while ($fgets(line, fd) > 0) begin
-      line_no++;
-      if (line.len() == 0 || line.getc(0) == "#" || line.getc(0) == "\n") continue;
-      c = '{kind: line.getc(0), addr: '0, data: '0, mask: '0, strb: 4'hF, err: 0, count: 0, label: "",
-            line: line_no};
-      case (c.kind)
-        "W": if ($sscanf(line, "W %h %h %d", c.addr, c.data, c.err) != 3) c.kind = "?";
-        "X": if ($sscanf(line, "X %h %h %h %d", c.addr, c.data, c.strb, c.err) != 4) c.kind = "?";
-        "R": if ($sscanf(line, "R %h %h %h %d", c.addr, c.data, c.mask, c.err) != 4) c.kind = "?";
-        "P": if ($sscanf(line, "P %h %h %h", c.addr, c.mask, c.data) != 3) c.kind = "?";
-        "I", "D": if ($sscanf(line.substr(1, line.len() - 1), "%d", c.count) != 1) c.kind = "?";
-        "B": if ($sscanf(line, "B %s", c.label) != 1) c.kind = "?";
-        "E": ;
-        default: c.kind = "?";
-      endcase
-      if (c.kind == "?") $fatal(1, "%s %s line %0d unreadable: %s", tag, lane_file("apb"), line_no, line);
-      apb_q.push_back(c);
-    end
-    $fclose(fd);
-  endtask
-
   task automatic load_dec();
     int       fd;
     int       line_no;
     string    line;
     dec_rec_t d;
-    fd = $fopen(lane_file("dec_exp"), "r");
-    if (fd == 0) $fatal(1, "%s cannot open %s", tag, lane_file("dec_exp"));
+    fd = open_case_file(lane_file("dec_exp"));
     line_no = 0;
-    while ($fgets(line, fd) > 0) begin
-      line_no++;
-      if (line.len() == 0 || line.getc(0) == "#" || line.getc(0) == "\n") continue;
+    while (next_line(fd, line_no, line)) begin
       d.line = line_no;
       if ($sscanf(line, "%d %d %d %h %h %d %d %d", d.seq, d.range, d.hit, d.level, d.threshold,
                   d.depth, d.first, d.last) != 8)
@@ -322,12 +185,9 @@ module tb_lane #(
     int       line_no;
     string    line;
     rpt_rec_t r;
-    fd = $fopen(lane_file("rpt_exp"), "r");
-    if (fd == 0) $fatal(1, "%s cannot open %s", tag, lane_file("rpt_exp"));
+    fd = open_case_file(lane_file("rpt_exp"));
     line_no = 0;
-    while ($fgets(line, fd) > 0) begin
-      line_no++;
-      if (line.len() == 0 || line.getc(0) == "#" || line.getc(0) == "\n") continue;
+    while (next_line(fd, line_no, line)) begin
       r = '{summary: 0, seq: 0, range: 0, mode: 0, depth: 0, level: '0, threshold: '0, trig: -1,
             azim: '0, flags: '0, dets: 0, cells: 0, absent: 0, line: line_no};
       if (line.getc(0) == "D") begin
@@ -400,21 +260,6 @@ module tb_lane #(
     spacing_max     = 0;
   endtask
 
-  task automatic idle_ports();
-    s_axis_tvalid = 1'b0;
-    s_axis_tdata  = '0;
-    s_axis_tuser  = 1'b0;
-    s_axis_tlast  = 1'b0;
-    beat_trig     = 1'b0;
-    trig_pulse    = 1'b0;
-    psel          = 1'b0;
-    penable       = 1'b0;
-    pwrite        = 1'b0;
-    paddr         = '0;
-    pwdata        = '0;
-    pstrb         = '0;
-  endtask
-
   initial begin
     errors         = 0;
     first_error    = "";
@@ -429,18 +274,7 @@ module tb_lane #(
     first_ready_cycles  = -1;
     first_pready_cycles = -1;
     m_axis_tready  = 1'b0;
-    s_axis_tvalid  = 1'b0;
-    s_axis_tdata   = '0;
-    s_axis_tuser   = 1'b0;
-    s_axis_tlast   = 1'b0;
-    beat_trig      = 1'b0;
-    trig_pulse     = 1'b0;
-    psel           = 1'b0;
-    penable        = 1'b0;
-    pwrite         = 1'b0;
-    paddr          = '0;
-    pwdata         = '0;
-    pstrb          = '0;
+    idle_ports();
     tag            = $sformatf("inst%0d", INDEX);
     if (!$value$plusargs("case=%s", case_dir)) $fatal(1, "%s no +case=DIR given", tag);
     if (!$value$plusargs("sweep_budget=%d", sweep_budget)) sweep_budget = 0;
@@ -453,8 +287,8 @@ module tb_lane #(
     load_params();
     if (case_instances != INSTANCES)
       $fatal(1, "%s case has %0d instances, testbench built for %0d", tag, case_instances, INSTANCES);
-    load_stim();
-    load_apb();
+    load_stim(lane_file("stim"));
+    load_apb(lane_file("apb"));
     load_dec();
     load_rpt();
     rng_state = {32'h9E37_79B9 ^ seed, 32'h7F4A_7C15 + INDEX} | 64'h1;
@@ -544,162 +378,6 @@ module tb_lane #(
     if (lat_busy_count > 0)
       $display("TIMING %s latency_last_to_first=%0d over %0d back-to-back sweeps", tag, lat_busy,
                lat_busy_count);
-  endtask
-
-  // ===========================================================================
-  // Barriers and waits shared by both command threads
-  // ===========================================================================
-  task automatic barrier(input bit from_stim, input string label, input int line_no);
-    int own;
-    if (from_stim) begin
-      stim_barrier.push_back(label);
-      own = stim_barrier.size();
-      while (apb_barrier.size() < own && !apb_end) @(posedge clk);
-    end else begin
-      apb_barrier.push_back(label);
-      own = apb_barrier.size();
-      while (stim_barrier.size() < own && !stim_end) @(posedge clk);
-    end
-    if (stim_barrier.size() < own || apb_barrier.size() < own)
-      fail($sformatf("barrier %s at line %0d: other thread ended first", label, line_no));
-    else if (stim_barrier[own-1] != apb_barrier[own-1])
-      fail($sformatf("barrier mismatch: stim %s, apb %s", stim_barrier[own-1], apb_barrier[own-1]));
-  endtask
-
-  task automatic wait_group(input int seq);
-    while (!last_seen.exists(seq & 32'hFFFF)) @(posedge clk);
-  endtask
-
-  // ===========================================================================
-  // Input driver
-  // ===========================================================================
-  // Drivers assign with blocking statements on the falling edge and sample on
-  // the rising edge. Nonblocking updates of one signal from a resumed process
-  // in one time step were seen to lose the later value in Verilator.
-  task automatic stim_idle();
-    @(negedge clk);
-    s_axis_tvalid = 1'b0;
-    beat_trig     = 1'b0;
-    trig_pulse    = 1'b0;
-  endtask
-
-  task automatic drive_stim();
-    stim_cmd_t c;
-    foreach (stim_q[i]) begin
-      c = stim_q[i];
-      stim_line = c.line;
-      case (c.kind)
-        "S": begin
-          @(negedge clk);
-          trig_pulse    = 1'b0;
-          s_axis_tvalid = 1'b1;
-          s_axis_tuser  = c.user[0];
-          s_axis_tlast  = c.last[0];
-          s_axis_tdata  = c.data;
-          beat_trig     = c.trig[0];
-          @(posedge clk);
-          while (!s_axis_tready) @(posedge clk);
-        end
-        "G": begin
-          stim_idle();
-          repeat (c.count) @(posedge clk);
-        end
-        "T": begin
-          stim_idle();
-          trig_pulse = 1'b1;
-          @(posedge clk);
-        end
-        "B": begin
-          stim_idle();
-          barrier(1, c.label, c.line);
-        end
-        "D": begin
-          stim_idle();
-          wait_group(c.count);
-        end
-        "E": break;
-        default: ;
-      endcase
-    end
-    stim_idle();
-    stim_end = 1;
-  endtask
-
-  // ===========================================================================
-  // APB host
-  // ===========================================================================
-  task automatic apb_idle();
-    @(negedge clk);
-    psel    = 1'b0;
-    penable = 1'b0;
-  endtask
-
-  task automatic apb_access(input logic write, input logic [11:0] addr, input logic [31:0] wdata,
-                            input logic [3:0] strb, output logic [31:0] rdata, output logic err);
-    @(negedge clk);
-    psel    = 1'b1;
-    penable = 1'b0;
-    pwrite  = write;
-    paddr   = addr;
-    pwdata  = write ? wdata : 32'h0;
-    pstrb   = write ? strb : 4'h0;
-    @(negedge clk);
-    penable = 1'b1;
-    @(posedge clk);
-    while (!pready) @(posedge clk);
-    rdata = prdata;
-    err   = pslverr;
-  endtask
-
-  task automatic drive_apb();
-    apb_cmd_t    c;
-    logic [31:0] rdata;
-    logic        err;
-    int          polls;
-    foreach (apb_q[i]) begin
-      c = apb_q[i];
-      apb_line = c.line;
-      case (c.kind)
-        "W", "X": begin
-          apb_access(1'b1, c.addr, c.data, c.strb, rdata, err);
-          if (err !== c.err[0])
-            fail($sformatf("APB write %03h <= %08h strobes %h: pslverr expected %0d, seen %0d %s",
-                           c.addr, c.data, c.strb, c.err, err, context_text()));
-        end
-        "R": begin
-          apb_access(1'b0, c.addr, '0, '0, rdata, err);
-          if (err !== c.err[0] || (rdata & c.mask) !== (c.data & c.mask))
-            fail($sformatf("APB read %03h: expected %08h mask %08h pslverr %0d, seen %08h pslverr %0d %s",
-                           c.addr, c.data, c.mask, c.err, rdata, err, context_text()));
-        end
-        "P": begin
-          polls = 0;
-          do begin
-            apb_access(1'b0, c.addr, '0, '0, rdata, err);
-            polls += 2;
-          end while ((rdata & c.mask) !== c.data && polls < 200000);
-          if ((rdata & c.mask) !== c.data)
-            fail($sformatf("APB poll %03h mask %08h for %08h: last read %08h after 200000 cycles %s",
-                           c.addr, c.mask, c.data, rdata, context_text()));
-        end
-        "I": begin
-          apb_idle();
-          repeat (c.count) @(posedge clk);
-        end
-        "B": begin
-          apb_idle();
-          barrier(0, c.label, c.line);
-        end
-        "D": begin
-          apb_idle();
-          wait_group(c.count);
-        end
-        "E": break;
-        default: ;
-      endcase
-    end
-    apb_idle();
-    apb_end = 1;
   endtask
 
   // ===========================================================================

@@ -4,12 +4,15 @@
 
 module tb_chain;
 
+  import tb_pkg::stim_cmd_t;
+  import tb_pkg::apb_cmd_t;
   import tb_plx_pkg::*;
 
+  localparam int WIN_MAX      = 48;
+  localparam int BUF_DEPTH    = 4096;
   localparam int HALF_PERIOD  = 5;
   localparam int RESET_CYCLES = 16;
   localparam int DRAIN_CYCLES = 2000;
-  localparam int POLL_LIMIT   = 200000;
 
   // ===========================================================================
   // Clock, reset and time base
@@ -32,77 +35,7 @@ module tb_chain;
   // ===========================================================================
   // Detector
   // ===========================================================================
-  logic        in_tvalid;
-  logic        in_tready;
-  logic [47:0] in_tdata;
-  logic        in_tuser;
-  logic        in_tlast;
-  logic        trig;
-  logic        beat_trig;
-  logic        trig_pulse;
-  logic        cfar_psel;
-  logic        cfar_penable;
-  logic        cfar_pwrite;
-  logic [11:0] cfar_paddr;
-  logic [31:0] cfar_pwdata;
-  logic [ 3:0] cfar_pstrb;
-  logic [31:0] cfar_prdata;
-  logic        cfar_pready;
-  logic        cfar_pslverr;
-  logic        dec_valid;
-  logic        dec_hit;
-  logic [11:0] dec_range;
-  logic [15:0] dec_level;
-  logic [15:0] dec_threshold;
-  logic [ 5:0] dec_depth;
-  logic        dec_first;
-  logic        dec_last;
-  logic [15:0] dec_seq;
-  logic        cfar_irq;
-
-  // record stream between the blocks
-  logic        rec_tvalid;
-  logic        rec_tready;
-  logic [63:0] rec_tdata;
-  logic        rec_tlast;
-
-  assign trig = trig_pulse | (beat_trig & in_tvalid & in_tready);
-
-  pk_cfar u_cfar (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .s_axis_tvalid(in_tvalid),
-      .s_axis_tready(in_tready),
-      .s_axis_tdata (in_tdata),
-      .s_axis_tuser (in_tuser),
-      .s_axis_tlast (in_tlast),
-      .trig         (trig),
-      .timebase     (timebase),
-      .psel         (cfar_psel),
-      .penable      (cfar_penable),
-      .pwrite       (cfar_pwrite),
-      .paddr        (cfar_paddr),
-      .pwdata       (cfar_pwdata),
-      .pstrb        (cfar_pstrb),
-      .pprot        (3'b000),
-      .prdata       (cfar_prdata),
-      .pready       (cfar_pready),
-      .pslverr      (cfar_pslverr),
-      .dec_valid    (dec_valid),
-      .dec_hit      (dec_hit),
-      .dec_range    (dec_range),
-      .dec_level    (dec_level),
-      .dec_threshold(dec_threshold),
-      .dec_depth    (dec_depth),
-      .dec_first    (dec_first),
-      .dec_last     (dec_last),
-      .dec_seq      (dec_seq),
-      .m_axis_tvalid(rec_tvalid),
-      .m_axis_tready(rec_tready),
-      .m_axis_tdata (rec_tdata),
-      .m_axis_tlast (rec_tlast),
-      .irq          (cfar_irq)
-  );
+`include "tb_cfar_dut.svh"
 
   // ===========================================================================
   // Plot extractor
@@ -124,10 +57,10 @@ module tb_chain;
   pk_plx u_plx (
       .clk          (clk),
       .rst_n        (rst_n),
-      .s_axis_tvalid(rec_tvalid),
-      .s_axis_tready(rec_tready),
-      .s_axis_tdata (rec_tdata),
-      .s_axis_tlast (rec_tlast),
+      .s_axis_tvalid(m_axis_tvalid),
+      .s_axis_tready(m_axis_tready),
+      .s_axis_tdata (m_axis_tdata),
+      .s_axis_tlast (m_axis_tlast),
       .psel         (plx_psel),
       .penable      (plx_penable),
       .pwrite       (plx_pwrite),
@@ -148,29 +81,6 @@ module tb_chain;
   // ===========================================================================
   // Case data
   // ===========================================================================
-  typedef struct {
-    byte         kind;
-    int          user;
-    int          last;
-    int          trig;
-    logic [47:0] data;
-    int          count;
-    string       label;
-    int          line;
-  } stim_cmd_t;
-
-  typedef struct {
-    byte         kind;
-    logic [11:0] addr;
-    logic [31:0] data;
-    logic [31:0] mask;
-    logic [3:0]  strb;
-    int          err;
-    int          count;
-    string       label;
-    int          line;
-  } cfar_cmd_t;
-
   string       case_dir;
   string       log_name;
   int          log_fd;
@@ -179,8 +89,6 @@ module tb_chain;
   int          watchdog;
   int          max_errors;
   longint      max_cycles;
-  stim_cmd_t   stim_q[$];
-  cfar_cmd_t   cfar_q[$];
   int          dec_expected;
   int          rec_expected;
 
@@ -190,10 +98,6 @@ module tb_chain;
   int          errors;
   string       first_error;
   bit          hung;
-  bit          stim_end;
-  bit          apb_end;
-  string       stim_barrier[$];
-  string       apb_barrier[$];
   bit          last_seen[int];
   int          decisions;
   int          records_in;
@@ -206,6 +110,8 @@ module tb_chain;
   longint      last_progress;
   logic [63:0] rng_state;
   logic [63:0] plot_beats[REC_BEATS];
+
+`include "tb_cfar_host.svh"
 
   // ===========================================================================
   // Reporting
@@ -226,23 +132,23 @@ module tb_chain;
     $fatal(1, "%s", msg);
   endfunction
 
+  function automatic string context_text();
+    return $sformatf("[cycle %0d, stim line %0d, apb line %0d]", cycle, stim_line, apb_line);
+  endfunction
+
   // ===========================================================================
   // Detector case files
   // ===========================================================================
-  function automatic bit blank(input string line);
-    return line.len() == 0 || line.getc(0) == "#" || line.getc(0) == "\n";
-  endfunction
-
   task automatic load_params();
     int    fd;
+    int    line_no;
     string line;
     string key;
     int    value;
     watchdog = 100000;
-    fd = $fopen({case_dir, "/params.txt"}, "r");
-    if (fd == 0) setup_fail($sformatf("cannot open %s/params.txt", case_dir));
-    while ($fgets(line, fd) > 0) begin
-      if (blank(line)) continue;
+    fd = open_case_file({case_dir, "/params.txt"});
+    line_no = 0;
+    while (next_line(fd, line_no, line)) begin
       if ($sscanf(line, "%s %d", key, value) != 2) setup_fail($sformatf("params.txt unreadable: %s", line));
       if (key == "instances" && value != 1) setup_fail("the chain takes a single-instance case");
       if (key == "watchdog") watchdog = value;
@@ -250,201 +156,18 @@ module tb_chain;
     $fclose(fd);
   endtask
 
-  task automatic load_stim();
-    int        fd;
-    int        line_no;
-    string     line;
-    stim_cmd_t c;
-    fd = $fopen({case_dir, "/stim.txt"}, "r");
-    if (fd == 0) setup_fail($sformatf("cannot open %s/stim.txt", case_dir));
-    line_no = 0;
-    while ($fgets(line, fd) > 0) begin
-      line_no++;
-      if (blank(line)) continue;
-      c = '{kind: line.getc(0), user: 0, last: 0, trig: 0, data: '0, count: 0, label: "", line: line_no};
-      case (c.kind)
-        "S": if ($sscanf(line, "S %d %d %d %h", c.user, c.last, c.trig, c.data) != 4) c.kind = "?";
-        "G", "D": if ($sscanf(line.substr(1, line.len() - 1), "%d", c.count) != 1) c.kind = "?";
-        "B": if ($sscanf(line, "B %s", c.label) != 1) c.kind = "?";
-        "T", "E": ;
-        default: c.kind = "?";
-      endcase
-      if (c.kind == "?") setup_fail($sformatf("stim.txt line %0d unreadable: %s", line_no, line));
-      stim_q.push_back(c);
-    end
-    $fclose(fd);
-  endtask
-
-  task automatic load_cfar_apb();
-    int        fd;
-    int        line_no;
-    string     line;
-    cfar_cmd_t c;
-    fd = $fopen({case_dir, "/apb.txt"}, "r");
-    if (fd == 0) setup_fail($sformatf("cannot open %s/apb.txt", case_dir));
-    line_no = 0;
-    while ($fgets(line, fd) > 0) begin
-      line_no++;
-      if (blank(line)) continue;
-      c = '{kind: line.getc(0), addr: '0, data: '0, mask: '0, strb: 4'hF, err: 0, count: 0, label: "",
-            line: line_no};
-      case (c.kind)
-        "W": if ($sscanf(line, "W %h %h %d", c.addr, c.data, c.err) != 3) c.kind = "?";
-        "X": if ($sscanf(line, "X %h %h %h %d", c.addr, c.data, c.strb, c.err) != 4) c.kind = "?";
-        "R": if ($sscanf(line, "R %h %h %h %d", c.addr, c.data, c.mask, c.err) != 4) c.kind = "?";
-        "P": if ($sscanf(line, "P %h %h %h", c.addr, c.mask, c.data) != 3) c.kind = "?";
-        "I", "D": if ($sscanf(line.substr(1, line.len() - 1), "%d", c.count) != 1) c.kind = "?";
-        "B": if ($sscanf(line, "B %s", c.label) != 1) c.kind = "?";
-        "E": ;
-        default: c.kind = "?";
-      endcase
-      if (c.kind == "?") setup_fail($sformatf("apb.txt line %0d unreadable: %s", line_no, line));
-      cfar_q.push_back(c);
-    end
-    $fclose(fd);
-  endtask
-
   function automatic int count_lines(input string name, input byte first);
     int    fd;
+    int    line_no;
     int    count;
     string line;
-    fd = $fopen({case_dir, "/", name}, "r");
-    if (fd == 0) setup_fail($sformatf("cannot open %s/%s", case_dir, name));
+    fd = open_case_file({case_dir, "/", name});
+    line_no = 0;
     count = 0;
-    while ($fgets(line, fd) > 0) if (!blank(line) && (first == 0 || line.getc(0) == first)) count++;
+    while (next_line(fd, line_no, line)) if (first == 0 || line.getc(0) == first) count++;
     $fclose(fd);
     return count;
   endfunction
-
-  // ===========================================================================
-  // Detector drivers
-  // ===========================================================================
-  task automatic barrier(input bit from_stim, input string label, input int line_no);
-    int own;
-    if (from_stim) begin
-      stim_barrier.push_back(label);
-      own = stim_barrier.size();
-      while (apb_barrier.size() < own && !apb_end) @(posedge clk);
-    end else begin
-      apb_barrier.push_back(label);
-      own = apb_barrier.size();
-      while (stim_barrier.size() < own && !stim_end) @(posedge clk);
-    end
-    if (stim_barrier.size() < own || apb_barrier.size() < own)
-      fail($sformatf("barrier %s at line %0d: other thread ended first", label, line_no));
-    else if (stim_barrier[own-1] != apb_barrier[own-1])
-      fail($sformatf("barrier mismatch: stim %s, apb %s", stim_barrier[own-1], apb_barrier[own-1]));
-  endtask
-
-  task automatic wait_group(input int seq);
-    while (!last_seen.exists(seq & 32'hFFFF) && !hung) @(posedge clk);
-  endtask
-
-  task automatic stim_idle();
-    @(negedge clk);
-    in_tvalid  = 1'b0;
-    beat_trig  = 1'b0;
-    trig_pulse = 1'b0;
-  endtask
-
-  task automatic drive_stim();
-    stim_cmd_t c;
-    foreach (stim_q[i]) begin
-      c = stim_q[i];
-      case (c.kind)
-        "S": begin
-          @(negedge clk);
-          trig_pulse = 1'b0;
-          in_tvalid  = 1'b1;
-          in_tuser   = c.user[0];
-          in_tlast   = c.last[0];
-          in_tdata   = c.data;
-          beat_trig  = c.trig[0];
-          @(posedge clk);
-          while (!in_tready) @(posedge clk);
-        end
-        "G": begin
-          stim_idle();
-          repeat (c.count) @(posedge clk);
-        end
-        "T": begin
-          stim_idle();
-          trig_pulse = 1'b1;
-          @(posedge clk);
-        end
-        "B": begin
-          stim_idle();
-          barrier(1, c.label, c.line);
-        end
-        "D": begin
-          stim_idle();
-          wait_group(c.count);
-        end
-        "E": break;
-        default: ;
-      endcase
-    end
-    stim_idle();
-    stim_end = 1;
-  endtask
-
-  task automatic cfar_access(input logic write, input logic [11:0] addr, input logic [31:0] wdata,
-                             input logic [3:0] strb, output logic [31:0] rdata, output logic err);
-    @(negedge clk);
-    cfar_psel    = 1'b1;
-    cfar_penable = 1'b0;
-    cfar_pwrite  = write;
-    cfar_paddr   = addr;
-    cfar_pwdata  = write ? wdata : 32'h0;
-    cfar_pstrb   = write ? strb : 4'h0;
-    @(negedge clk);
-    cfar_penable = 1'b1;
-    @(posedge clk);
-    while (!cfar_pready) @(posedge clk);
-    rdata = cfar_prdata;
-    err   = cfar_pslverr;
-    @(negedge clk);
-    cfar_psel    = 1'b0;
-    cfar_penable = 1'b0;
-  endtask
-
-  task automatic drive_cfar_apb();
-    cfar_cmd_t   c;
-    logic [31:0] rdata;
-    logic        err;
-    int          polls;
-    foreach (cfar_q[i]) begin
-      c = cfar_q[i];
-      case (c.kind)
-        "W", "X": begin
-          cfar_access(1'b1, c.addr, c.data, c.strb, rdata, err);
-          if (err !== c.err[0])
-            fail($sformatf("detector APB write %03h (apb.txt line %0d): pslverr %0d", c.addr, c.line, err));
-        end
-        "R": begin
-          cfar_access(1'b0, c.addr, '0, '0, rdata, err);
-          if (err !== c.err[0] || (rdata & c.mask) !== (c.data & c.mask))
-            fail($sformatf("detector APB read %03h (apb.txt line %0d): expected %08h mask %08h, seen %08h",
-                           c.addr, c.line, c.data, c.mask, rdata));
-        end
-        "P": begin
-          polls = 0;
-          do begin
-            cfar_access(1'b0, c.addr, '0, '0, rdata, err);
-            polls += 3;
-          end while ((rdata & c.mask) !== c.data && polls < POLL_LIMIT && !hung);
-          if ((rdata & c.mask) !== c.data)
-            fail($sformatf("detector APB poll %03h (apb.txt line %0d) timed out", c.addr, c.line));
-        end
-        "I": repeat (c.count) @(posedge clk);
-        "B": barrier(0, c.label, c.line);
-        "D": wait_group(c.count);
-        "E": break;
-        default: ;
-      endcase
-    end
-    apb_end = 1;
-  endtask
 
   // ===========================================================================
   // Plot extractor host
@@ -505,14 +228,14 @@ module tb_chain;
       tready_up = 0;
       rec_beat  = 0;
     end else begin
-      if (tready_up && !rec_tready) tready_low++;
-      if (rec_tready) tready_up = 1;
-      if (rec_tvalid && rec_tready) begin
+      if (tready_up && !m_axis_tready) tready_low++;
+      if (m_axis_tready) tready_up = 1;
+      if (m_axis_tvalid && m_axis_tready) begin
         last_progress = cycle;
-        log_line($sformatf("I %016h %0d", rec_tdata, rec_tlast));
-        if (rec_beat == 0 && rec_tdata[PLX_B0_TYPE_LSB+:PLX_TYPE_W] == PLX_TYPE_SUM) summaries_in++;
+        log_line($sformatf("I %016h %0d", m_axis_tdata, m_axis_tlast));
+        if (rec_beat == 0 && m_axis_tdata[PLX_B0_TYPE_LSB+:PLX_TYPE_W] == PLX_TYPE_SUM) summaries_in++;
         rec_beat++;
-        if (rec_tlast) begin
+        if (m_axis_tlast) begin
           records_in++;
           rec_beat = 0;
         end
@@ -588,7 +311,7 @@ module tb_chain;
     plx_write(PLX_REG_CTRL, 32'(1) << PLX_CTRL_ENABLE);
     fork
       drive_stim();
-      drive_cfar_apb();
+      drive_apb();
       flush_midstream();
     join
 
@@ -627,18 +350,8 @@ module tb_chain;
     tready_low   = 0;
     last_progress = 0;
     log_fd       = 0;
-    in_tvalid    = 1'b0;
-    in_tdata     = '0;
-    in_tuser     = 1'b0;
-    in_tlast     = 1'b0;
-    beat_trig    = 1'b0;
-    trig_pulse   = 1'b0;
-    cfar_psel    = 1'b0;
-    cfar_penable = 1'b0;
-    cfar_pwrite  = 1'b0;
-    cfar_paddr   = '0;
-    cfar_pwdata  = '0;
-    cfar_pstrb   = '0;
+    apb_release  = 1'b1;
+    idle_ports();
     plx_psel     = 1'b0;
     plx_penable  = 1'b0;
     plx_pwrite   = 1'b0;
@@ -654,8 +367,8 @@ module tb_chain;
       if (log_fd == 0) setup_fail($sformatf("cannot open %s", log_name));
     end
     load_params();
-    load_stim();
-    load_cfar_apb();
+    load_stim({case_dir, "/stim.txt"});
+    load_apb({case_dir, "/apb.txt"});
     dec_expected = count_lines("dec_exp.txt", 0);
     rec_expected = count_lines("rpt_exp.txt", 0);
     rng_state = {32'h2545_F491 ^ seed, 32'h4F6C_DD1D} | 64'h1;
