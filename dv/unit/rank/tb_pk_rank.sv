@@ -468,8 +468,9 @@ module tb;
     // -------------------------------------------------------------------------
     // Test sequence
     // -------------------------------------------------------------------------
-    // longest sweep that the test draws, with its drain
     localparam int DIRECTED_SWEEPS = 12;
+
+    // longest sweep that the test draws, with its drain and a reset
     localparam int SWEEP_CYCLES = PK_PROLOGUE + (L_MIN + 120) * PK_SLOT + 40 + 8;
 
     int unsigned seed = 1;
