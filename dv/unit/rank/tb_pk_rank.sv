@@ -119,6 +119,10 @@ module tb;
 
     always #5 clk = ~clk;
 
+    tb_cycle_limit u_cycle_limit (
+        .clk(clk)
+    );
+
     // -------------------------------------------------------------------------
     // Random numbers, the same sequence on every simulator
     // -------------------------------------------------------------------------
@@ -464,12 +468,18 @@ module tb;
     // -------------------------------------------------------------------------
     // Test sequence
     // -------------------------------------------------------------------------
+    localparam int DIRECTED_SWEEPS = 12;
+
+    // longest sweep that the test draws, with its drain and a reset
+    localparam int SWEEP_CYCLES = PK_PROLOGUE + (L_MIN + 120) * PK_SLOT + 40 + 8;
+
     int unsigned seed = 1;
     int          sweeps = 40;
 
     initial begin
         if ($value$plusargs("seed=%d", seed)) rng_state ^= 64'(seed) * 64'h2545_F491_4F6C_DD1D;
         void'($value$plusargs("sweeps=%d", sweeps));
+        u_cycle_limit.arm("rank", 2 * longint'(DIRECTED_SWEEPS + sweeps) * SWEEP_CYCLES);
         for (int i = 0; i < 8; i++) void'(rnd());
 
         repeat (3) @(posedge clk);
