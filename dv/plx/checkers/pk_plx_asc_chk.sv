@@ -260,6 +260,24 @@ module pk_plx_asc_chk #(
     else $error("open id %0d held in %0d list entries", id, chk_list_places[id]);
   end
 
+  // Pool and spill pointers, as the id proof needs them
+  a_ids_ret_ready :
+  assert property (pk_plx_asc.u_ids.ret_ready |-> pk_plx_asc.u_ids.ids_cnt_q <= 4'd5)
+  else $error("id return accepted with more than five ids in the pool");
+
+  a_ids_count :
+  assert property (pk_plx_asc.u_ids.ids_count_q <= IDS)
+  else $error("reset count past the last id");
+
+  a_ids_counting :
+  assert property (pk_plx_asc.u_ids.ids_counting |->
+                   pk_plx_asc.u_ids.ids_rd_ptr_q == '0 && !pk_plx_asc.u_ids.ids_inflight_q)
+  else $error("spill RAM read before the reset count ended");
+
+  a_ids_inflight :
+  assert property (pk_plx_asc.u_ids.ids_inflight_q |-> pk_plx_asc.u_ids.ids_cnt_q <= 4'd5)
+  else $error("spill RAM read with the pool above five ids");
+
   // ---------------------------------------------------------------------------
   // Lists and boundaries
   // ---------------------------------------------------------------------------
@@ -302,6 +320,105 @@ module pk_plx_asc_chk #(
   a_list_interval :
   assert property (pk_plx_asc.lh_valid |-> chk_head_lo <= chk_head_hi)
   else $error("list entry with lo above hi");
+
+  // List reader against the bank it reads
+`ifndef PK_USE_MACROS
+  localparam LIST_AW = $clog2(PLX_LIST_DEPTH);
+
+  logic [LIST_AW:0] chk_popped;
+  logic [LIST_AW:0] chk_held;
+  logic [LIST_AW-1:0] chk_head_addr;
+  logic [LIST_AW-1:0] chk_next_addr;
+  logic [LIST_AW-1:0] chk_prev_addr;
+  logic [LIST_AW-1:0] chk_read_addr;
+  logic [PLX_LE_W-1:0] chk_bank[PLX_LIST_DEPTH];
+  logic chk_sorted;
+
+  always_comb begin
+    for (int addr = 0; addr < PLX_LIST_DEPTH; addr++) begin
+      chk_bank[addr] = pk_plx_asc.asc_lst_cur_q ? pk_plx_asc.u_list1.g_model.u_model.ram_mem[addr] :
+          pk_plx_asc.u_list0.g_model.u_model.ram_mem[addr];
+    end
+    chk_sorted = 1'b1;
+    for (int addr = 0; addr < PLX_LIST_DEPTH; addr++) begin
+      if (addr < pk_plx_asc.u_list_rdq.rdq_end_q &&
+          chk_bank[addr][PLX_LE_LO_LSB+:PLX_RNG_W] > chk_bank[addr][PLX_LE_HI_LSB+:PLX_RNG_W]) begin
+        chk_sorted = 1'b0;
+      end
+      if (addr + 1 < pk_plx_asc.u_list_rdq.rdq_end_q && addr + 1 < PLX_LIST_DEPTH &&
+          chk_bank[addr+1][PLX_LE_LO_LSB+:PLX_RNG_W] <= chk_bank[addr][PLX_LE_HI_LSB+:PLX_RNG_W]) begin
+        chk_sorted = 1'b0;
+      end
+    end
+  end
+
+  assign chk_held = (LIST_AW + 1)'(pk_plx_asc.u_list_rdq.rdq_cnt_q) +
+      (LIST_AW + 1)'(pk_plx_asc.u_list_rdq.rdq_inflight_q);
+
+  // Words are named below the bank depth, which every checked index is.
+  assign chk_head_addr = chk_popped[LIST_AW-1:0];
+  assign chk_next_addr = chk_head_addr + 1'b1;
+  assign chk_prev_addr = chk_head_addr - 1'b1;
+  assign chk_read_addr = pk_plx_asc.u_list_rdq.rdq_ptr_q[LIST_AW-1:0] - 1'b1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_popped <= '0;
+    end else if (pk_plx_asc.lh_start) begin
+      chk_popped <= '0;
+    end else if (pk_plx_asc.u_list_rdq.rdq_pop) begin
+      chk_popped <= chk_popped + 1'b1;
+    end
+  end
+
+  a_rdq_word :
+  assert property (pk_plx_asc.lh_valid |-> pk_plx_asc.lh_entry == chk_bank[chk_head_addr])
+  else $error("list head is not word %0d of the bank", chk_popped);
+
+  a_rdq_done :
+  assert property (pk_plx_asc.lh_done == (chk_popped == pk_plx_asc.u_list_rdq.rdq_end_q))
+  else $error("list walk ended after %0d of %0d entries", chk_popped,
+              pk_plx_asc.u_list_rdq.rdq_end_q);
+
+  a_rdq_end :
+  assert property (pk_plx_asc.u_list_rdq.rdq_end_q <= PLX_LIST_DEPTH)
+  else $error("list walk longer than the bank");
+
+  a_rdq_ptr :
+  assert property (pk_plx_asc.u_list_rdq.rdq_ptr_q <= pk_plx_asc.u_list_rdq.rdq_end_q)
+  else $error("list read past its end");
+
+  a_rdq_popped :
+  assert property (chk_popped <= pk_plx_asc.u_list_rdq.rdq_ptr_q)
+  else $error("list entry popped before it was read");
+
+  a_rdq_held :
+  assert property (pk_plx_asc.u_list_rdq.rdq_cnt_q <= 2'd2 && chk_held <= 2)
+  else $error("list reader holds more than two entries");
+
+  a_rdq_taken :
+  assert property (chk_popped + chk_held == pk_plx_asc.u_list_rdq.rdq_ptr_q)
+  else $error("list reader lost or repeated an entry");
+
+  a_rdq_sorted :
+  assert property (pk_plx_asc.lh_done || chk_sorted)
+  else $error("bank under read not in ascending disjoint intervals");
+
+  a_rdq_next :
+  assert property (pk_plx_asc.u_list_rdq.rdq_cnt_q == 2'd2 |->
+                   pk_plx_asc.u_list_rdq.rdq_buf1_q == chk_bank[chk_next_addr])
+  else $error("second held list entry is not the next word");
+
+  a_rdq_inflight :
+  assert property (pk_plx_asc.u_list_rdq.rdq_inflight_q |->
+                   pk_plx_asc.u_list_rdq.ram_rdata == chk_bank[chk_read_addr])
+  else $error("list read in flight is not the word below the pointer");
+
+  a_rdq_last :
+  assert property (chk_lo_valid && !pk_plx_asc.lh_done |-> chk_popped != '0 &&
+                   chk_last_hi == chk_bank[chk_prev_addr][PLX_LE_HI_LSB+:PLX_RNG_W])
+  else $error("last popped hi is not that of the word below the head");
+`endif
 
   // New list, as it is written
   logic chk_wr_valid;
@@ -355,6 +472,31 @@ module pk_plx_asc_chk #(
   a_flush_empty :
   assert property (pk_plx_asc.asc_flush_done |-> pk_plx_asc.asc_open == '0)
   else $error("plots left open after a flush");
+
+  // ---------------------------------------------------------------------------
+  // Reach
+  // ---------------------------------------------------------------------------
+  logic [1:0] chk_passes;
+  logic [IDS-1:0] chk_closed_once;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_passes      <= '0;
+      chk_closed_once <= '0;
+    end else begin
+      if (pk_plx_asc.asc_pass_done && chk_passes != 2'd3) chk_passes <= chk_passes + 1'b1;
+      if (pk_plx_asc.asc_cq_push) chk_closed_once[pk_plx_asc.close_id] <= 1'b1;
+    end
+  end
+
+  c_list_second :
+  cover property (pk_plx_asc.u_list_rdq.rdq_pop && pk_plx_asc.asc_busy_q && chk_passes == 2'd1);
+
+  c_list_full :
+  cover property (pk_plx_asc.asc_lst_cnt_q == PLOT_MAX);
+
+  c_id_reuse :
+  cover property (pk_plx_asc.id_alloc && chk_closed_once[pk_plx_asc.id_alloc_id]);
 
   // ---------------------------------------------------------------------------
   // Cells
