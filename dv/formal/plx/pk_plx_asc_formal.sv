@@ -303,10 +303,11 @@ module pk_plx_asc_formal #(
   // Free ids are counted in the pool, the spill RAM, the RAM read in flight
   // and the reset count. Open ids are in the list between passes, closed ids
   // with the report unit.
-  logic [PLX_ID_W-1:0] spill_q[IDS];
+  wire [PLX_ID_W-1:0] spill_q[IDS];
+  wire [PLX_ID_W-1:0] inflight_id = u_asc.u_ids.u_ram.g_model.u_model.ram_rdata_q;
 
-  always_ff @(posedge clk) begin
-    if (u_asc.u_ids.ids_spill) spill_q[u_asc.u_ids.ids_wr_ptr_q[RAM_AW-1:0]] <= u_asc.u_ids.ids_top;
+  for (genvar addr = 0; addr < IDS; addr++) begin : g_spill
+    assign spill_q[addr] = u_asc.u_ids.u_ram.g_model.u_model.ram_mem[addr];
   end
 
   // list bank shadow of ids
@@ -318,7 +319,6 @@ module pk_plx_asc_formal #(
   end
 
   wire [RAM_AW:0] spill_used = u_asc.u_ids.ids_wr_ptr_q - u_asc.u_ids.ids_rd_ptr_q;
-  wire [RAM_AW-1:0] spill_last = u_asc.u_ids.ids_rd_ptr_q[RAM_AW-1:0] - 1'b1;
 
   logic [5:0] free_places[IDS];
   logic [5:0] list_places[IDS];
@@ -335,7 +335,7 @@ module pk_plx_asc_formal #(
           free_places[id] += 1'b1;
         end
       end
-      if (u_asc.u_ids.ids_inflight_q && spill_q[spill_last] == id) free_places[id] += 1'b1;
+      if (u_asc.u_ids.ids_inflight_q && inflight_id == id) free_places[id] += 1'b1;
       if (u_asc.u_ids.ids_counting && id >= u_asc.u_ids.ids_count_q) free_places[id] += 1'b1;
       for (int addr = 0; addr < PLOT_MAX; addr++) begin
         if (addr < u_asc.asc_lst_cnt_q && list_id_q[u_asc.asc_lst_cur_q][addr] == id) begin
@@ -358,6 +358,11 @@ module pk_plx_asc_formal #(
           a_spill_bound : assert (spill_used <= IDS);
           if (asc_idle) a_open_owned : assert (asc_open == open_cnt);
           a_open_bound : assert (asc_open <= PLOT_MAX);
+          a_ids_ret_ready : assert (!asc_id_ready || u_asc.u_ids.ids_cnt_q <= 4'd5);
+          a_ids_count : assert (u_asc.u_ids.ids_count_q <= IDS);
+          a_ids_counting : assert (!u_asc.u_ids.ids_counting ||
+                                   (u_asc.u_ids.ids_rd_ptr_q == '0 && !u_asc.u_ids.ids_inflight_q));
+          a_ids_inflight : assert (!u_asc.u_ids.ids_inflight_q || u_asc.u_ids.ids_cnt_q <= 4'd5);
         end
       end
 
@@ -378,12 +383,15 @@ module pk_plx_asc_formal #(
   // Reach
   // ---------------------------------------------------------------------------
   logic [1:0] passes_q;
+  logic [IDS-1:0] closed_once_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      passes_q <= '0;
-    end else if (asc_pass_done && passes_q != 2'd3) begin
-      passes_q <= passes_q + 1'b1;
+      passes_q      <= '0;
+      closed_once_q <= '0;
+    end else begin
+      if (asc_pass_done && passes_q != 2'd3) passes_q <= passes_q + 1'b1;
+      if (asc_cq_push) closed_once_q[close_id] <= 1'b1;
     end
   end
 
@@ -392,6 +400,9 @@ module pk_plx_asc_formal #(
       c_pass : cover (asc_pass_done && open_cnt != '0);
       c_second_pass : cover (asc_pass_done && passes_q == 2'd1 && open_cnt >= 2);
       c_close : cover (asc_cq_push && passes_q != '0);
+      c_list_second : cover (u_asc.u_list_rdq.rdq_pop && u_asc.asc_busy_q && passes_q == 2'd1);
+      c_list_full : cover (u_asc.asc_lst_cnt_q == PLOT_MAX);
+      c_id_reuse : cover (id_alloc && closed_once_q[alloc_id]);
     end
   end
 

@@ -10,9 +10,9 @@ pass_cover ids cov
 
 [options]
 bmc: mode bmc
-ids_bmc: depth 20
+ids_bmc: depth 23
 cells_bmc: depth 20
-lists_bmc: depth 20
+lists_bmc: depth 22
 cov: mode cover
 cov: depth 40
 multiclock off
