@@ -490,9 +490,10 @@ picked record.
 ------------------
 
 ``make formal-plx`` checks the association unit ``pk_plx_asc`` at
-PLOT_MAX = 8 (16 ids) in four tasks, two at a time, and ``make formal``
-runs the same tasks. The harness drives the run stream as the sequencer and
-the run builder may. START is offered only between passes and flushes, runs
+PLOT_MAX = 8 (16 ids), and its id pool and list reader alone, in eight
+tasks, two at a time, and ``make formal`` runs the same tasks. The harness
+of the whole unit drives the run stream as the sequencer and the run
+builder may. START is offered only between passes and flushes, runs
 rise in range, stay inside the live boundaries and come only once the
 boundary head is loaded, a flush starts only while nothing runs, and an item
 that is not taken is held. The report unit is replaced by assumptions that
@@ -502,57 +503,135 @@ pushed, and every request holds until it is taken. The store's read data are
 cut, so the pass may read any store contents. The cell proof ties the N
 field alone to a shadow of the store writes.
 
-None of these proofs is unbounded. PDR and k-induction on the id proof and
-PDR on the list proof did not finish within 300 seconds, and no helper
-invariants over the pass pipeline have been written, so each property is
-checked from reset for 20 cycles. The cover task shows that a pass leaving
-plots open ends by cycle 14, a close is pushed by cycle 18 and a second pass
-ends by cycle 27. A depth of 20 therefore covers one whole pass with its
-closes and the start of the next, but not a second pass over a list that the
-first one wrote. ``pk_plx_run`` is not part of the cell proof.
+The id pool ``pk_plx_asc_ids`` and the list reader ``pk_plx_asc_rdq`` are
+also proved alone, each for every depth, with the helper invariants that
+induction needs. The two proofs of the whole unit stay bounded, because no
+helper invariants over the pass pipeline (``pk_plx_asc_pass`` and
+``pk_plx_asc_end``) have been written. The ids and lists properties of the
+whole unit therefore hold for every depth only in the id pool and the list
+reader, and up to the bound elsewhere.
 
-The tasks, their kind and the times measured with ``make formal-plx`` on a
-shared machine are given in the table below. Every task passed.
+The pool proof runs at PLOT_MAX = 4 (8 ids, with the pool of eight slots and
+an 8-word spill RAM), because its induction step did not finish within 300
+seconds at PLOT_MAX = 8. It keeps a free flag for every id, set at reset and
+by a free or a return, and cleared by an allocation. Every free id must be
+held in exactly one place among the pool slots below the count, the spill
+RAM words between the pointers, the RAM word read in flight and the ids not
+yet counted out after reset, and an id that is not free must be in none of
+them. Its helper invariants bound the reset count, keep the RAM unread until
+the count ends, and hold the pool at five ids or fewer whenever a return is
+accepted or a RAM read is in flight. The proof assumes at its ports that a
+freed or returned id is not free, that a free and a return in one cycle name
+two ids, and that a return is held until it is taken. The bounded proof of
+the whole unit asserts the first two (``a_merge_open``, ``a_close_open`` and
+``a_one_free``), and the others follow from its assumptions on the report
+unit, which returns only a closed id and holds a return until it is taken.
+The composition is therefore sound, but up to the bound of the whole-unit
+proof only.
 
-=================  ===================  =====================================  ========
-Task               Kind                 Properties                             Time (s)
-=================  ===================  =====================================  ========
-plx-ids            bounded, depth 20    a_free_place, a_open_place,            24
-                                        a_alloc_free, a_close_open,
-                                        a_merge_open, a_one_free,
-                                        a_alloc_avail, a_pool_bound,
-                                        a_spill_bound, a_open_owned,
-                                        a_open_bound
-plx-lists          bounded, depth 20    a_list_wr_interval, a_list_wr_order,   11
-                                        a_list_wr_bnd, a_list_interval,
-                                        a_list_order, a_bq_order
-plx-cells          bounded, depth 20    a_cells                                14
-plx-cover          cover, depth 40      c_pass, c_close, c_second_pass         15
-=================  ===================  =====================================  ========
+The reader proof runs at PLOT_MAX = 8 with one list bank behind the reader.
+The bank is written only while no read runs, and at each start its first
+``count`` words hold ascending disjoint intervals, which is the order that
+``a_list_wr_order`` asserts for the pass. The proof shows that the reader
+hands out words 0 to ``count`` - 1 in order, each once, that it reports the
+end exactly when all have been taken, and hence that the old list is read
+in ascending lo with disjoint intervals. Its helper invariants tie the read
+pointer, the two held words and the word in flight to the bank contents.
 
-The id proof keeps an owner for every id (free, open or closed) that
-follows allocations, closes, drops, merges and returns. A free id must be
-held in exactly one place among the pool, the spill RAM between its
-pointers, the RAM read in flight and the ids not yet counted out after
-reset, and an id that is not free must be in none of them. Between passes every open
-id must sit in exactly one entry of the current list bank. Within a pass the
-pipeline is treated as one place, so the proof checks there only that an
-allocation takes a free id and that a close, a drop or a merge gives up an
-open one. Closed ids stay with the report unit, whose close queue and lanes
-are outside the proof.
+The id proof of the whole unit is bounded at depth 23 and the list proof at
+depth 22, the deepest that end within the time-out when they run side by
+side on a shared machine. The cover task of the whole unit reaches a pass
+that leaves plots open at cycle 14, a close at cycle 18, the first entry of
+a second pass read from the list that the first pass wrote at cycle 18, a
+full list of PLOT_MAX entries at cycle 20, an id reused after its close at
+cycle 26 and the end of a second pass at cycle 27. The bounds therefore
+cover one whole pass with its closes and the start of a second pass over the
+written list, but not the end of that pass or the reuse of a closed id.
+``pk_plx_run`` is not part of the cell proof.
 
-The list proof checks the new list as it is written (lo not above hi, lo
-above the previous entry's hi, a kept boundary not below its plot's hi), the
-old list as it is read, and rising boundary positions within each bank. The
-cell proof checks that between passes the cells taken in runs equal the
-cells of the open plots plus those of the plots pushed to the close queue,
-of closes dropped at a full queue and of runs lost at PLOT_MAX.
+K-induction of the whole id proof at length 4 (Bitwuzla) was tried with the
+pool invariants in place. It no longer fails on ``a_free_place``, but fails
+on ``a_close_open``, ``a_merge_open``, ``a_open_owned`` and
+``a_open_place`` from states that cannot be reached: a pass and a flush
+running at once, a list count of 15 at PLOT_MAX = 8, and a close from the
+pass pipeline during a flush walk. With invariants added that keep the pass
+and the flush apart, bound the bank counts and the readers, and empty the
+pipeline outside a pass (each of them holds in the bounded run), it still
+fails on ``a_close_open`` and ``a_merge_open``, now from the tail of a pass
+in which a close at A4, the held split close and a merge name ids that the
+owner map does not hold as open. Induction needs the place of every open id
+inside a pass (the reader's held words, the stages A1 to A4, the
+accumulator, the held list entry and the words of the new bank), and those
+invariants have not been written.
+
+The tasks, their kind and size, and the times measured with
+``make formal-plx`` on a shared machine are given in the table below. Every
+task passed.
+
+=================  ======================  ============  ====================================  ========
+Task               Kind                    Size          Properties                            Time (s)
+=================  ======================  ============  ====================================  ========
+plx-ids-prove      k-induction, length 1   PLOT_MAX = 4  a_free_place, a_alloc_free,           6
+                                                         a_pool_bound, a_spill_bound,
+                                                         a_ids_ret_ready, a_ids_count,
+                                                         a_ids_counting, a_ids_inflight
+plx-ids            bounded, depth 23       PLOT_MAX = 8  a_free_place, a_open_place,           68
+                                                         a_alloc_free, a_close_open,
+                                                         a_merge_open, a_one_free,
+                                                         a_alloc_avail, a_pool_bound,
+                                                         a_spill_bound, a_open_owned,
+                                                         a_open_bound, a_ids_ret_ready,
+                                                         a_ids_count, a_ids_counting,
+                                                         a_ids_inflight
+plx-lists-prove    k-induction, length 3   PLOT_MAX = 8  a_list_interval, a_list_order,        6
+                                                         a_rdq_word, a_rdq_done, a_rdq_end,
+                                                         a_rdq_ptr, a_rdq_popped,
+                                                         a_rdq_held, a_rdq_taken,
+                                                         a_rdq_sorted, a_rdq_next,
+                                                         a_rdq_inflight, a_rdq_last
+plx-lists          bounded, depth 22       PLOT_MAX = 8  a_list_wr_interval, a_list_wr_order,  34
+                                                         a_list_wr_bnd, a_list_interval,
+                                                         a_list_order, a_bq_order
+plx-cells          bounded, depth 20       PLOT_MAX = 8  a_cells                               14
+plx-ids-cover      cover, depth 30         PLOT_MAX = 4  c_ids_spill, c_ids_refill,            1
+                                                         c_ids_reuse
+plx-lists-cover    cover, depth 24         PLOT_MAX = 8  c_rdq_full, c_rdq_second              1
+plx-cover          cover, depth 40         PLOT_MAX = 8  c_pass, c_close, c_second_pass,       27
+                                                         c_list_second, c_list_full,
+                                                         c_id_reuse
+=================  ======================  ============  ====================================  ========
+
+The pool cover shows a spill, a refill from the RAM after the reset count
+and an id allocated a second time. The reader cover shows a whole bank of
+PLOT_MAX words read out, and a pop in a second read of a bank that was
+rewritten after the first.
+
+The id proof of the whole unit keeps an owner for every id (free, open or
+closed) that follows allocations, closes, drops, merges and returns. A free
+id must be held in exactly one place among the pool, the spill RAM between
+its pointers, the RAM read in flight and the ids not yet counted out after
+reset, and an id that is not free must be in none of them. Between passes
+every open id must sit in exactly one entry of the current list bank. Within
+a pass the pipeline is treated as one place, so the proof checks there only
+that an allocation takes a free id and that a close, a drop or a merge gives
+up an open one. Closed ids stay with the report unit, whose close queue and
+lanes are outside the proof.
+
+The list proof of the whole unit checks the new list as it is written (lo
+not above hi, lo above the previous entry's hi, a kept boundary not below
+its plot's hi), the old list as it is read, and rising boundary positions
+within each bank. The cell proof checks that between passes the cells taken
+in runs equal the cells of the open plots plus those of the plots pushed to
+the close queue, of closes dropped at a full queue and of runs lost at
+PLOT_MAX.
 
 Every property is also a concurrent assertion of the same name in the bound
 checker ``pk_plx_asc_chk``, which is bound in the unit testbench of
-``pk_plx_asc`` and in the top-level testbench. The checker counts places by indexing with the id held
-in each place, which is cheaper in simulation than the harness's comparison
-of every id with every place.
+``pk_plx_asc`` and in the top-level testbench, and so is every cover of the
+whole unit. The checker counts places by indexing with the id held in each
+place, which is cheaper in simulation than the harness's comparison of
+every id with every place. The reader properties are checked there against
+the current list bank, and the pool properties against the unit's own pool.
 
 9 Plot extractor
 ================
