@@ -627,8 +627,10 @@ PLOT_MAX.
 
 Every property is also a concurrent assertion of the same name in the bound
 checker ``pk_plx_asc_chk``, which is bound in the unit testbench of
-``pk_plx_asc`` and in the top-level testbench, and so is every cover of the
-whole unit. The checker counts places by indexing with the id held in each
+``pk_plx_asc`` and in the top-level testbench. The covers ``c_list_second``,
+``c_list_full``, ``c_id_reuse``, ``c_ids_spill``, ``c_ids_refill``,
+``c_ids_reuse`` and ``c_rdq_full`` are also cover properties there. The
+checker counts places by indexing with the id held in each
 place, which is cheaper in simulation than the harness's comparison of
 every id with every place. The reader properties are checked there against
 the current list bank, and the pool properties against the unit's own pool.

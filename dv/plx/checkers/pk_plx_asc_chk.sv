@@ -418,6 +418,9 @@ module pk_plx_asc_chk #(
   assert property (chk_lo_valid && !pk_plx_asc.lh_done |-> chk_popped != '0 &&
                    chk_last_hi == chk_bank[chk_prev_addr][PLX_LE_HI_LSB+:PLX_RNG_W])
   else $error("last popped hi is not that of the word below the head");
+
+  c_rdq_full :
+  cover property (pk_plx_asc.lh_done && chk_lo_valid && chk_popped == PLX_LIST_DEPTH);
 `endif
 
   // New list, as it is written
@@ -497,6 +500,29 @@ module pk_plx_asc_chk #(
 
   c_id_reuse :
   cover property (pk_plx_asc.id_alloc && chk_closed_once[pk_plx_asc.id_alloc_id]);
+
+  // Pool reach, as the pool proof covers it
+  logic [IDS-1:0] chk_taken;
+  logic chk_counted;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_taken   <= '0;
+      chk_counted <= 1'b0;
+    end else begin
+      if (pk_plx_asc.id_alloc) chk_taken[pk_plx_asc.id_alloc_id] <= 1'b1;
+      if (!pk_plx_asc.u_ids.ids_counting) chk_counted <= 1'b1;
+    end
+  end
+
+  c_ids_spill :
+  cover property (pk_plx_asc.u_ids.ids_spill && chk_counted);
+
+  c_ids_refill :
+  cover property (pk_plx_asc.u_ids.ids_inflight_q && chk_counted);
+
+  c_ids_reuse :
+  cover property (pk_plx_asc.id_alloc && chk_taken[pk_plx_asc.id_alloc_id]);
 
   // ---------------------------------------------------------------------------
   // Cells
