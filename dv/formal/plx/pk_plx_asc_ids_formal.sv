@@ -75,8 +75,9 @@ module pk_plx_asc_ids_formal #(
   // Rest of the unit and the report unit
   // ---------------------------------------------------------------------------
   // A merge or a dropped close gives back an open id and a return a closed
-  // one, so neither names a free id. The association harness asserts both
-  // (a_merge_open, a_close_open, a_one_free and its return assumption).
+  // one, so neither names a free id. The association harness asserts the
+  // first (a_merge_open, a_close_open, a_one_free) and assumes the second of
+  // the report unit.
   always_comb begin
     if (free_valid) assume (!free_q[free_id]);
     if (ret_valid) assume (!free_q[ret_id]);
@@ -128,8 +129,9 @@ module pk_plx_asc_ids_formal #(
   for (genvar id = 0; id < IDS; id++) begin : g_place
     always_comb begin
       if (rst_n) begin
-        a_free_place : assert (free_q[id] ? (free_places[id] != '0 && (free_places[id] & (free_places[id] - 1'b1)) == '0) :
-                                             free_places[id] == '0);
+        a_free_place :
+        assert (free_q[id] ? (free_places[id] != '0 && (free_places[id] & (free_places[id] - 1'b1)) == '0) :
+                             free_places[id] == '0);
       end
     end
   end
