@@ -554,36 +554,41 @@ pool invariants in place. It no longer fails on ``a_free_place``, but fails
 on ``a_close_open``, ``a_merge_open``, ``a_open_owned`` and
 ``a_open_place`` from states that cannot be reached: a pass and a flush
 running at once, a list count of 15 at PLOT_MAX = 8, and a close from the
-pass pipeline during a flush walk. With invariants added that keep the pass
-and the flush apart, bound the bank counts and the readers, and empty the
-pipeline outside a pass (each of them holds in the bounded run), it still
-fails on ``a_close_open`` and ``a_merge_open``, now from the tail of a pass
-in which a close at A4, the held split close and a merge name ids that the
-owner map does not hold as open. Induction needs the place of every open id
-inside a pass (the reader's held words, the stages A1 to A4, the
-accumulator, the held list entry and the words of the new bank), and those
-invariants have not been written.
+pass pipeline during a flush walk. The id proof therefore also asserts that
+a pass and a flush never run at once (``a_pass_flush``), that the bank
+counts stay within PLOT_MAX (``a_bank_counts``), that the pass selection is
+active only inside a pass (``a_pass_active``) and that the pipeline is empty
+outside a pass (``a_pipe_empty``). These hold in the bounded run, but are
+not inductive alone. Induction then fails first on ``a_bank_counts`` and
+``a_pipe_empty`` themselves, from states in which a stage of A4 holds every
+event kind at once and more list writes are queued than open ids exist.
+Induction needs the legal stage contents, the position of the END item in
+the pipeline, and the place of every open id inside a pass (the reader's
+held words, the stages A1 to A4, the accumulator, the held list entry and
+the words of the new bank), and those invariants have not been written.
 
 The tasks, their kind and size, and the times measured with
-``make formal-plx`` on a shared machine are given in the table below. Every
-task passed.
+``make formal-plx`` on a shared machine (1 minute 29 seconds in all) are
+given in the table below. Every task passed.
 
 =================  ======================  ============  ====================================  ========
 Task               Kind                    Size          Properties                            Time (s)
 =================  ======================  ============  ====================================  ========
-plx-ids-prove      k-induction, length 1   PLOT_MAX = 4  a_free_place, a_alloc_free,           6
+plx-ids-prove      k-induction, length 1   PLOT_MAX = 4  a_free_place, a_alloc_free,           7
                                                          a_pool_bound, a_spill_bound,
                                                          a_ids_ret_ready, a_ids_count,
                                                          a_ids_counting, a_ids_inflight
-plx-ids            bounded, depth 23       PLOT_MAX = 8  a_free_place, a_open_place,           68
+plx-ids            bounded, depth 23       PLOT_MAX = 8  a_free_place, a_open_place,           60
                                                          a_alloc_free, a_close_open,
                                                          a_merge_open, a_one_free,
                                                          a_alloc_avail, a_pool_bound,
                                                          a_spill_bound, a_open_owned,
                                                          a_open_bound, a_ids_ret_ready,
                                                          a_ids_count, a_ids_counting,
-                                                         a_ids_inflight
-plx-lists-prove    k-induction, length 3   PLOT_MAX = 8  a_list_interval, a_list_order,        6
+                                                         a_ids_inflight, a_pass_flush,
+                                                         a_bank_counts, a_pass_active,
+                                                         a_pipe_empty
+plx-lists-prove    k-induction, length 3   PLOT_MAX = 8  a_list_interval, a_list_order,        7
                                                          a_rdq_word, a_rdq_done, a_rdq_end,
                                                          a_rdq_ptr, a_rdq_popped,
                                                          a_rdq_held, a_rdq_taken,
@@ -593,10 +598,10 @@ plx-lists          bounded, depth 22       PLOT_MAX = 8  a_list_wr_interval, a_l
                                                          a_list_wr_bnd, a_list_interval,
                                                          a_list_order, a_bq_order
 plx-cells          bounded, depth 20       PLOT_MAX = 8  a_cells                               14
-plx-ids-cover      cover, depth 30         PLOT_MAX = 4  c_ids_spill, c_ids_refill,            1
+plx-ids-cover      cover, depth 30         PLOT_MAX = 4  c_ids_spill, c_ids_refill,            2
                                                          c_ids_reuse
 plx-lists-cover    cover, depth 24         PLOT_MAX = 8  c_rdq_full, c_rdq_second              1
-plx-cover          cover, depth 40         PLOT_MAX = 8  c_pass, c_close, c_second_pass,       27
+plx-cover          cover, depth 40         PLOT_MAX = 8  c_pass, c_close, c_second_pass,       26
                                                          c_list_second, c_list_full,
                                                          c_id_reuse
 =================  ======================  ============  ====================================  ========

@@ -345,8 +345,26 @@ module pk_plx_asc_formal #(
     end
   end
 
+  // Pipeline empty outside a pass
+  wire pipe_empty = !u_asc.u_pass.asc_active_q && !u_asc.u_pass.asc_valid_s1 &&
+      !u_asc.u_pass.asc_run_s2 && !u_asc.u_pass.asc_bnd_s2 && !u_asc.u_pass.asc_end_s2 &&
+      !u_asc.u_pass.asc_mem_s2 && !u_asc.u_pass.asc_cls_s2 && !u_asc.u_pass.asc_fin_s2 &&
+      !u_asc.bnd_s3 && !u_asc.end_s3 && !u_asc.cls_s3 && !u_asc.free_s3 && !u_asc.mem_s3 &&
+      !u_asc.fin_s3 && u_asc.u_end.e_slot_s4 == '0 && u_asc.u_end.e_slot_s5 == '0 &&
+      !u_asc.u_end.e_tail_q && !u_asc.u_end.e_split_hold_q && !u_asc.u_end.e_held_q;
+
   generate
     if (PART == 0) begin : g_ids
+      always_ff @(posedge clk) begin
+        if (rst_n) begin
+          a_pass_flush : assert (!(u_asc.asc_busy_q && u_asc.asc_flushing_q));
+          a_bank_counts : assert (u_asc.asc_lst_cnt_q <= PLOT_MAX && u_asc.asc_lst_wr_ptr_q <= PLOT_MAX &&
+                                  u_asc.asc_bq_wr_ptr_q <= PLOT_MAX);
+          a_pass_active : assert (!u_asc.u_pass.asc_active_q || u_asc.asc_busy_q);
+          if (!u_asc.asc_busy_q) a_pipe_empty : assert (pipe_empty);
+        end
+      end
+
       always_ff @(posedge clk) begin
         if (rst_n) begin
           a_alloc_free : assert (!id_alloc || own_q[alloc_id] == OWN_FREE);

@@ -103,6 +103,36 @@ module pk_plx_asc_chk #(
   else $error("split close met another slot event");
 
   // ---------------------------------------------------------------------------
+  // Pass and flush sequencing
+  // ---------------------------------------------------------------------------
+  logic chk_pipe_empty;
+
+  assign chk_pipe_empty = !pk_plx_asc.u_pass.asc_active_q && !pk_plx_asc.u_pass.asc_valid_s1 &&
+      !pk_plx_asc.u_pass.asc_run_s2 && !pk_plx_asc.u_pass.asc_bnd_s2 &&
+      !pk_plx_asc.u_pass.asc_end_s2 && !pk_plx_asc.u_pass.asc_mem_s2 &&
+      !pk_plx_asc.u_pass.asc_cls_s2 && !pk_plx_asc.u_pass.asc_fin_s2 && !pk_plx_asc.bnd_s3 &&
+      !pk_plx_asc.end_s3 && !pk_plx_asc.cls_s3 && !pk_plx_asc.free_s3 && !pk_plx_asc.mem_s3 &&
+      !pk_plx_asc.fin_s3 && pk_plx_asc.u_end.e_slot_s4 == '0 && pk_plx_asc.u_end.e_slot_s5 == '0 &&
+      !pk_plx_asc.u_end.e_tail_q && !pk_plx_asc.u_end.e_split_hold_q && !pk_plx_asc.u_end.e_held_q;
+
+  a_pass_flush :
+  assert property (!(pk_plx_asc.asc_busy_q && pk_plx_asc.asc_flushing_q))
+  else $error("pass and flush run at once");
+
+  a_bank_counts :
+  assert property (pk_plx_asc.asc_lst_cnt_q <= PLOT_MAX && pk_plx_asc.asc_lst_wr_ptr_q <= PLOT_MAX &&
+                   pk_plx_asc.asc_bq_wr_ptr_q <= PLOT_MAX)
+  else $error("list or boundary bank count above PLOT_MAX");
+
+  a_pass_active :
+  assert property (pk_plx_asc.u_pass.asc_active_q |-> pk_plx_asc.asc_busy_q)
+  else $error("pass selection active outside a pass");
+
+  a_pipe_empty :
+  assert property (!pk_plx_asc.asc_busy_q |-> chk_pipe_empty)
+  else $error("pass pipeline holds work outside a pass");
+
+  // ---------------------------------------------------------------------------
   // Free ids
   // ---------------------------------------------------------------------------
   a_alloc_avail :
