@@ -7,7 +7,8 @@
 # writes), and the report unit is replaced by assumptions on the fin_*
 # ports. The id pool and the list reader are also proved alone for every
 # depth, each under assumptions on its ports that the bounded proof of the
-# whole unit asserts. The kind and bound of each proof are given above its
+# whole unit asserts, so the ids and lists properties as a whole hold only
+# up to that bound. The kind and bound of each proof are given above its
 # target.
 
 BUILD_DIR ?= build
