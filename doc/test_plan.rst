@@ -539,8 +539,9 @@ in ascending lo with disjoint intervals. Its helper invariants tie the read
 pointer, the two held words and the word in flight to the bank contents.
 
 The id proof of the whole unit is bounded at depth 23 and the list proof at
-depth 22, the deepest that end within the time-out when they run side by
-side on a shared machine. The cover task of the whole unit reaches a pass
+depth 22. Each further cycle takes one and a half to four times as long, so
+these depths keep both well inside the time-out when all proofs run side by
+side. The cover task of the whole unit reaches a pass
 that leaves plots open at cycle 14, a close at cycle 18, the first entry of
 a second pass read from the list that the first pass wrote at cycle 18, a
 full list of PLOT_MAX entries at cycle 20, an id reused after its close at
