@@ -189,6 +189,8 @@ module tb_plx;
     stall_until     = -1;
     tready_may_fall = 0;
     watchdog        = 20000;
+    expect_cfg_races    = '{-1, -1, -1};
+    expect_enable_races = -1;
     fd = $fopen({case_dir, "/params.txt"}, "r");
     if (fd == 0) setup_fail($sformatf("cannot open %s/params.txt", case_dir));
     while ($fgets(line, fd) > 0) begin
@@ -202,6 +204,10 @@ module tb_plx;
         "sink_stall_until": stall_until = value;
         "tready_may_fall":  tready_may_fall = value;
         "watchdog":         watchdog = value;
+        "start_cfg_before": expect_cfg_races[0] = value;
+        "start_cfg_at":     expect_cfg_races[1] = value;
+        "start_cfg_after":  expect_cfg_races[2] = value;
+        "start_enable_at":  expect_enable_races = value;
         default:            ;
       endcase
     end
@@ -604,6 +610,120 @@ module tb_plx;
   endfunction
 
   // ===========================================================================
+  // Sweep start anchor
+  // ===========================================================================
+  // The register shadow follows the writes seen at the port, so that the
+  // configuration sampled at a start is checked against the values before
+  // the write of that cycle without trusting the register unit.
+  int start_count;
+  int start_cfg_races[3];
+  int start_enable_races;
+  int expect_cfg_races[3];
+  int expect_enable_races;
+
+`ifndef PK_GATE
+  localparam int CFG_W = 2 + 4 + 16 + 8 + 8 + 8 + 5;
+
+  logic             write_taken;
+  logic             cfg_write;
+  logic             enable_write;
+  logic [CFG_W-1:0] shadow_cfg;
+  logic             shadow_enable;
+  logic [CFG_W-1:0] sampled_cfg;
+  logic             sweep_start;
+  logic             write_before;
+  logic             start_before;
+
+  assign write_taken  = psel && penable && pready && pwrite && !pslverr;
+  assign cfg_write    = write_taken && paddr >= PLX_REG_GAP_R && paddr <= PLX_REG_MIN_SWEEPS;
+  assign enable_write = write_taken && paddr == PLX_REG_CTRL && pwdata[PLX_CTRL_ENABLE] != shadow_enable;
+  assign sweep_start  = dut.u_in.u_seq.u_start_probe.start;
+  assign sampled_cfg  = {
+    dut.u_in.u_seq.u_start_probe.gap_r,
+    dut.u_in.u_seq.u_start_probe.gap_az,
+    dut.u_in.u_seq.u_start_probe.split_drop,
+    dut.u_in.u_seq.u_start_probe.ext_r,
+    dut.u_in.u_seq.u_start_probe.ext_az,
+    dut.u_in.u_seq.u_start_probe.min_cells,
+    dut.u_in.u_seq.u_start_probe.min_sweeps
+  };
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_cfg    <= {PLX_RST_GAP_R, PLX_RST_GAP_AZ, PLX_RST_SPLIT_DROP, PLX_RST_EXT_R, PLX_RST_EXT_AZ,
+                        PLX_RST_MIN_CELLS, PLX_RST_MIN_SWEEPS};
+      shadow_enable <= 1'b0;
+    end else if (write_taken) begin
+      case (paddr)
+        PLX_REG_CTRL:       shadow_enable <= pwdata[PLX_CTRL_ENABLE];
+        PLX_REG_GAP_R:      shadow_cfg[50:49] <= pwdata[1:0];
+        PLX_REG_GAP_AZ:     shadow_cfg[48:45] <= pwdata[3:0];
+        PLX_REG_SPLIT_DROP: shadow_cfg[44:29] <= pwdata[15:0];
+        PLX_REG_EXT_R:      shadow_cfg[28:21] <= pwdata[7:0];
+        PLX_REG_EXT_AZ:     shadow_cfg[20:13] <= pwdata[7:0];
+        PLX_REG_MIN_CELLS:  shadow_cfg[12:5] <= pwdata[7:0];
+        PLX_REG_MIN_SWEEPS: shadow_cfg[4:0] <= pwdata[4:0];
+        default:            ;
+      endcase
+    end
+  end
+
+  a_start_config :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sweep_start |=> sampled_cfg == $past(shadow_cfg) && dut.u_in.u_seq.u_start_probe.enabled == $past(shadow_enable))
+  else fail($sformatf("sweep start: configuration %h enable %0d sampled, %h enable %0d before the write %s",
+                      sampled_cfg, dut.u_in.u_seq.u_start_probe.enabled, $past(shadow_cfg),
+                      $past(shadow_enable), where_text()));
+
+  // Writes one cycle before, in and one cycle after each start
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_before <= 1'b0;
+      start_before <= 1'b0;
+    end else begin
+      write_before <= cfg_write;
+      start_before <= sweep_start;
+      if (active) begin
+        if (sweep_start) start_count++;
+        if (sweep_start && write_before) begin
+          start_cfg_races[0]++;
+          $display("START run cycle %0d: configuration write in the cycle before", run_cycle - base_cycle);
+        end
+        if (sweep_start && cfg_write) begin
+          start_cfg_races[1]++;
+          $display("START run cycle %0d: configuration write %03h in the start cycle", run_cycle - base_cycle,
+                   paddr);
+        end
+        if (start_before && cfg_write) begin
+          start_cfg_races[2]++;
+          $display("START run cycle %0d: configuration write %03h in the cycle after", run_cycle - base_cycle - 1,
+                   paddr);
+        end
+        if (sweep_start && enable_write) begin
+          start_enable_races++;
+          $display("START run cycle %0d: ENABLE written to %0d in the start cycle", run_cycle - base_cycle,
+                   pwdata[PLX_CTRL_ENABLE]);
+        end
+      end
+    end
+  end
+`endif
+
+  task automatic check_start_races();
+    string names[3] = '{"before", "at", "after"};
+    $display("START %0d sweep starts, configuration writes before/at/after a start %0d %0d %0d, ENABLE writes at a start %0d",
+             start_count, start_cfg_races[0], start_cfg_races[1], start_cfg_races[2], start_enable_races);
+    if (test_name != "case") return;
+    foreach (names[i])
+      if (expect_cfg_races[i] >= 0 && start_cfg_races[i] != expect_cfg_races[i])
+        fail($sformatf("%0d configuration writes %s a sweep start, the case places %0d", start_cfg_races[i],
+                       names[i], expect_cfg_races[i]));
+    if (expect_enable_races >= 0 && start_enable_races != expect_enable_races)
+      fail($sformatf("%0d ENABLE writes in a sweep start cycle, the case places %0d", start_enable_races,
+                     expect_enable_races));
+  endtask
+
+  // ===========================================================================
   // Watchdog and cycle limit
   // ===========================================================================
   // Cycles in which the testbench itself holds traffic back count as
@@ -664,6 +784,7 @@ module tb_plx;
              tready_may_fall);
     if (tready_low != 0 && tready_may_fall == 0)
       fail($sformatf("s_axis_tready fell for %0d cycles with a beat offered", tready_low));
+    check_start_races();
   endtask
 
   function automatic plot_rec_t expected_plot(input int index);

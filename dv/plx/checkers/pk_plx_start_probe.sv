@@ -1,0 +1,55 @@
+// =============================================================================
+// pk_plx_start_probe.sv : sweep start strobe and sampled configuration
+// =============================================================================
+
+module pk_plx_start_probe (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        go_start,
+    input logic        go_flush,
+    input logic        asc_pass_done,
+    input logic        in_enabled,
+    input logic [ 1:0] in_cfg_gap_r,
+    input logic [ 3:0] in_cfg_gap_az,
+    input logic [15:0] in_cfg_split_drop,
+    input logic [ 7:0] in_cfg_ext_r,
+    input logic [ 7:0] in_cfg_ext_az,
+    input logic [ 7:0] in_cfg_min_cells,
+    input logic [ 4:0] in_cfg_min_sweeps
+);
+
+  // ---------------------------------------------------------------------------
+  // Strobes
+  // ---------------------------------------------------------------------------
+  logic start;
+  logic flush;
+  logic pass_end;
+
+  assign start    = rst_n && go_start;
+  assign flush    = rst_n && go_flush;
+  assign pass_end = rst_n && asc_pass_done;
+
+  // ---------------------------------------------------------------------------
+  // Configuration in force, in register order
+  // ---------------------------------------------------------------------------
+  logic [ 1:0] gap_r;
+  logic [ 3:0] gap_az;
+  logic [15:0] split_drop;
+  logic [ 7:0] ext_r;
+  logic [ 7:0] ext_az;
+  logic [ 7:0] min_cells;
+  logic [ 4:0] min_sweeps;
+  logic        enabled;
+
+  assign gap_r      = in_cfg_gap_r;
+  assign gap_az     = in_cfg_gap_az;
+  assign split_drop = in_cfg_split_drop;
+  assign ext_r      = in_cfg_ext_r;
+  assign ext_az     = in_cfg_ext_az;
+  assign min_cells  = in_cfg_min_cells;
+  assign min_sweeps = in_cfg_min_sweeps;
+  assign enabled    = in_enabled;
+
+endmodule
+
+bind pk_plx_in_seq pk_plx_start_probe u_start_probe (.*);
