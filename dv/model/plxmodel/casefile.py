@@ -39,6 +39,20 @@ from .records import stream_beats
 STALL_IDLE = 65536
 EDGE_MARGIN = 16
 
+# Cycles from the acceptance of the first beat of a sweep's opening record to
+# the sweep start, with no sweep in progress, no flush due and the input FIFO
+# empty (Plot Extractor Interface Specification, Section 3.2).
+SWEEP_START_LAG = 7
+
+
+class StartAnchor(str):
+    """A ``c<n>`` anchor placed against a sweep start, not between records.
+
+    The model takes the write before or after the opening record by the side
+    of the start on which its access cycle falls, so the gap check of other
+    cycle anchors does not apply.
+    """
+
 
 class CaseFolder:
     def __init__(self, name, seed, records, params=None, notes=()):
@@ -150,7 +164,7 @@ def scene_folder(scene):
             elif name == "IRQ":
                 folder.check_irq(anchor, model.irq)
             else:
-                if anchor.startswith("c") and index < total:
+                if anchor.startswith("c") and index < total and not isinstance(anchor, StartAnchor):
                     assert offered[index - 1] + EDGE_MARGIN <= int(anchor[1:]) \
                         <= offered[index] - EDGE_MARGIN, "write %s not between records" % anchor
                 err = model.write(name, value)

@@ -13,6 +13,7 @@ from dataclasses import dataclass, field
 
 from . import regs
 from .model import REPORT_HELD
+from .casefile import SWEEP_START_LAG, StartAnchor
 from .records import FLAG_MERGED, FLAG_OVERFLOW, StreamBuilder, Summary
 from .scene import (CircularScan, Scene, SectorScan, Target, TimeBase,
                     cfar_set, q610)
@@ -57,6 +58,8 @@ SEEDS = {
     "plx_err_level":        7134,
     "plx_extent_first":     7135,
     "plx_irq":              7136,
+    "plx_start_write":      7137,
+    "plx_start_enable":     7138,
 }
 
 # Review rows that each scene covers
@@ -1013,6 +1016,117 @@ def plx_split_drop(seed=SEEDS["plx_split_drop"]):
     events = [(raised, "r%d" % raised, "SPLIT_DROP", q610(1.0))]
     return PlxScene("plx_split_drop", seed, build.records,
                     settings(GAP_R=0, SPLIT_DROP=0), events=events)
+
+
+# -----------------------------------------------------------------------------
+# Writes raced against a sweep start
+# -----------------------------------------------------------------------------
+RACE_OFFSETS = (-1, 0, 1)
+
+# The APB host puts a c<n> write in its setup phase in cycle n, so its access
+# cycle is n + 1.
+ACCESS_LAG = 1
+
+
+def start_write(records, opening, offset, name, value):
+    """A write whose access cycle lies `offset` cycles from a sweep start.
+
+    The sweep is the one opened by record `opening`, which must find the
+    extractor idle. A write that ends before the start cycle is in force for
+    that sweep, and one in or after the start cycle only for the next.
+    """
+    at = records[opening].cycle + SWEEP_START_LAG + offset - ACCESS_LAG
+    position = opening if offset < 0 else opening + 1
+    return (position, StartAnchor("c%d" % at), name, value)
+
+
+def start_race_rows(name, first):
+    """Sweeps before, at and after the raced start, and the old and new values.
+
+    Each row is a list of detections. The middle sweep is the raced one, and
+    the two values give different plots whichever sweep takes the new one.
+    """
+    if name == "GAP_R":
+        pair = spots([first, first + 1, first + 3, first + 4])
+        return [[], pair, pair], 0, 2
+    if name == "SPLIT_DROP":
+        valley = cells(first, (4.0, 2.5, 4.0))
+        return [[], valley, valley], 0, q610(1.0)
+    if name == "MIN_CELLS":
+        return [cells(first, (3.0, 3.0, 3.0)), [], []], 1, 5
+    if name == "EXT_AZ":
+        return [spots([first, first + 1]), spots([first, first + 1]), []], 255, 1
+    if name == "GAP_AZ":
+        return [spots([first]), [], spots([first])], 0, 2
+    raise ValueError(name)
+
+
+START_RACED = ("GAP_R", "SPLIT_DROP", "MIN_CELLS", "EXT_AZ", "GAP_AZ")
+
+
+def plx_start_write(seed=SEEDS["plx_start_write"], raced=START_RACED):
+    """Configuration writes one cycle before, in and one cycle after a sweep start.
+
+    Every register is raced at each offset in a block of its own, which
+    ends with three empty sweeps so that no plot outlives it. The old value
+    is written back between blocks.
+    """
+    build = StreamBuilder(seq=300, azimuth=0x7800, cells=512)
+    lead_in(build)
+    blocks = []
+    for index, (name, offset) in enumerate((n, o) for n in raced for o in RACE_OFFSETS):
+        rows, old, new = start_race_rows(name, 32 + 16 * index)
+        begin = len(build.records)
+        build.sweep(rows[0]).advance(16)
+        opening = len(build.records)
+        for row in rows[1:]:
+            build.sweep(row).advance(16)
+        empties(build, 3, 16)
+        blocks.append((name, offset, old, new, begin, opening))
+    records = pace(build.records)
+
+    events = []
+    for name, offset, old, new, begin, opening in blocks:
+        if begin > 1:
+            events.append(write_between(records, begin, name, old))
+        events.append(start_write(records, opening, offset, name, new))
+    races = {offset: len(raced) for offset in RACE_OFFSETS}
+    params = {"start_cfg_before": races[-1], "start_cfg_at": races[0],
+              "start_cfg_after": races[1], "start_enable_at": 0}
+    values = {name: start_race_rows(name, 0)[1] for name in raced}
+    return PlxScene("plx_start_write", seed, records, settings(**values),
+                    events=events, params=params)
+
+
+def plx_start_enable(seed=SEEDS["plx_start_enable"]):
+    """ENABLE cleared and set again, each write in the cycle a sweep starts.
+
+    The sweep that starts with the clear is still processed and the flush
+    follows its pass. The sweep that starts with the set is consumed, and
+    the next one starts enabled and incomplete. The pair is made twice.
+    """
+    build = StreamBuilder(seq=0xFFF0, azimuth=0x0200, cells=512)
+    lead_in(build)
+    target = cells(120, (3.0, 4.0, 3.5)) + spots([260])
+    openings = []
+    for _ in range(2):
+        for _ in range(2):
+            build.sweep(target).advance(16)
+        openings.append(len(build.records))
+        for _ in range(3):
+            build.sweep(target).advance(16)
+        openings.append(len(build.records))
+        for _ in range(3):
+            build.sweep(target).advance(16)
+    empties(build, 2, 16)
+    records = pace(build.records)
+    values = [0, regs.CTRL_ENABLE] * 2
+    events = [start_write(records, opening, 0, "CTRL", value)
+              for opening, value in zip(openings, values)]
+    params = {"start_cfg_before": 0, "start_cfg_at": 0, "start_cfg_after": 0,
+              "start_enable_at": len(events)}
+    return PlxScene("plx_start_enable", seed, records, settings(),
+                    events=events, params=params)
 
 
 SCENES = {name: globals()[name] for name in SEEDS}
