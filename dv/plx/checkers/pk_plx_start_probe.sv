@@ -7,6 +7,7 @@ module pk_plx_start_probe (
     input logic        rst_n,
     input logic        go_start,
     input logic        go_flush,
+    input logic        hd_valid,
     input logic        asc_pass_done,
     input logic        in_enabled,
     input logic [ 1:0] in_cfg_gap_r,
@@ -24,10 +25,12 @@ module pk_plx_start_probe (
   logic start;
   logic flush;
   logic pass_end;
+  logic waiting;
 
   assign start    = rst_n && go_start;
   assign flush    = rst_n && go_flush;
   assign pass_end = rst_n && asc_pass_done;
+  assign waiting  = rst_n && hd_valid;
 
   // ---------------------------------------------------------------------------
   // Configuration in force, in register order

@@ -191,24 +191,26 @@ module tb_plx;
     watchdog        = 20000;
     expect_cfg_races    = '{-1, -1, -1};
     expect_enable_races = -1;
+    expect_pass_end_flushes = 0;
     fd = $fopen({case_dir, "/params.txt"}, "r");
     if (fd == 0) setup_fail($sformatf("cannot open %s/params.txt", case_dir));
     while ($fgets(line, fd) > 0) begin
       if (blank(line)) continue;
       if ($sscanf(line, "%s %d", key, value) != 2) setup_fail($sformatf("params.txt unreadable: %s", line));
       case (key)
-        "seed":             case_seed = value;
-        "plot_max":         case_plot_max = value;
-        "sink_ready_pct":   ready_pct = value;
-        "sink_stall_from":  stall_from = value;
-        "sink_stall_until": stall_until = value;
-        "tready_may_fall":  tready_may_fall = value;
-        "watchdog":         watchdog = value;
-        "start_cfg_before": expect_cfg_races[0] = value;
-        "start_cfg_at":     expect_cfg_races[1] = value;
-        "start_cfg_after":  expect_cfg_races[2] = value;
-        "start_enable_at":  expect_enable_races = value;
-        default:            ;
+        "seed":               case_seed = value;
+        "plot_max":           case_plot_max = value;
+        "sink_ready_pct":     ready_pct = value;
+        "sink_stall_from":    stall_from = value;
+        "sink_stall_until":   stall_until = value;
+        "tready_may_fall":    tready_may_fall = value;
+        "watchdog":           watchdog = value;
+        "start_cfg_before":   expect_cfg_races[0] = value;
+        "start_cfg_at":       expect_cfg_races[1] = value;
+        "start_cfg_after":    expect_cfg_races[2] = value;
+        "start_enable_at":    expect_enable_races = value;
+        "flush_pass_end_min": expect_pass_end_flushes = value;
+        default:              ;
       endcase
     end
     $fclose(fd);
@@ -620,6 +622,8 @@ module tb_plx;
   int start_enable_races;
   int expect_cfg_races[3];
   int expect_enable_races;
+  int pass_end_flushes;
+  int expect_pass_end_flushes;
 
 `ifndef PK_GATE
   localparam int CFG_W = 2 + 4 + 16 + 8 + 8 + 8 + 5;
@@ -631,13 +635,19 @@ module tb_plx;
   logic             shadow_enable;
   logic [CFG_W-1:0] sampled_cfg;
   logic             sweep_start;
+  logic             flush_write;
+  logic             pass_end;
+  logic             flush_start;
   logic             write_before;
   logic             start_before;
 
   assign write_taken  = psel && penable && pready && pwrite && !pslverr;
   assign cfg_write    = write_taken && paddr >= PLX_REG_GAP_R && paddr <= PLX_REG_MIN_SWEEPS;
   assign enable_write = write_taken && paddr == PLX_REG_CTRL && pwdata[PLX_CTRL_ENABLE] != shadow_enable;
+  assign flush_write  = write_taken && paddr == PLX_REG_CTRL && pwdata[PLX_CTRL_FLUSH];
   assign sweep_start  = dut.u_in.u_seq.u_start_probe.start;
+  assign pass_end     = dut.u_in.u_seq.u_start_probe.pass_end;
+  assign flush_start  = dut.u_in.u_seq.u_start_probe.flush;
   assign sampled_cfg  = {
     dut.u_in.u_seq.u_start_probe.gap_r,
     dut.u_in.u_seq.u_start_probe.gap_az,
@@ -675,6 +685,20 @@ module tb_plx;
                       sampled_cfg, dut.u_in.u_seq.u_start_probe.enabled, $past(shadow_cfg),
                       $past(shadow_enable), where_text()));
 
+  // A FLUSH written as a pass ends is owed until its flush starts, and no
+  // sweep may start in the meantime.
+  logic flush_owed;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) flush_owed <= 1'b0;
+    else if (flush_start) flush_owed <= 1'b0;
+    else if (pass_end && flush_write) flush_owed <= 1'b1;
+  end
+
+  a_flush_pass_end :
+  assert property (@(posedge clk) disable iff (!rst_n) (pass_end && flush_write || flush_owed) |-> !sweep_start)
+  else fail($sformatf("FLUSH written as a pass ended, but a sweep started before the flush %s", where_text()));
+
   // Writes one cycle before, in and one cycle after each start
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -699,6 +723,11 @@ module tb_plx;
           $display("START run cycle %0d: configuration write %03h in the cycle after", run_cycle - base_cycle - 1,
                    paddr);
         end
+        if (pass_end && flush_write && dut.u_in.u_seq.u_start_probe.waiting) begin
+          pass_end_flushes++;
+          $display("START run cycle %0d: FLUSH written as a pass ended with a sweep waiting",
+                   run_cycle - base_cycle);
+        end
         if (sweep_start && enable_write) begin
           start_enable_races++;
           $display("START run cycle %0d: ENABLE written to %0d in the start cycle", run_cycle - base_cycle,
@@ -711,8 +740,9 @@ module tb_plx;
 
   task automatic check_start_races();
     string names[3] = '{"before", "at", "after"};
-    $display("START %0d sweep starts, configuration writes before/at/after a start %0d %0d %0d, ENABLE writes at a start %0d",
-             start_count, start_cfg_races[0], start_cfg_races[1], start_cfg_races[2], start_enable_races);
+    $display({"START %0d sweep starts, configuration writes before/at/after a start %0d %0d %0d, ",
+              "ENABLE writes at a start %0d, FLUSH writes at a pass end %0d"}, start_count, start_cfg_races[0],
+             start_cfg_races[1], start_cfg_races[2], start_enable_races, pass_end_flushes);
     if (test_name != "case") return;
     foreach (names[i])
       if (expect_cfg_races[i] >= 0 && start_cfg_races[i] != expect_cfg_races[i])
@@ -721,6 +751,9 @@ module tb_plx;
     if (expect_enable_races >= 0 && start_enable_races != expect_enable_races)
       fail($sformatf("%0d ENABLE writes in a sweep start cycle, the case places %0d", start_enable_races,
                      expect_enable_races));
+    if (pass_end_flushes < expect_pass_end_flushes)
+      fail($sformatf("%0d FLUSH writes met the end of a pass, the case needs %0d", pass_end_flushes,
+                     expect_pass_end_flushes));
   endtask
 
   // ===========================================================================
