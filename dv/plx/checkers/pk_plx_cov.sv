@@ -21,6 +21,7 @@ module pk_plx_cov #(
     input logic        penable,
     input logic        pwrite,
     input logic [11:0] paddr,
+    input logic [31:0] pwdata,
     input logic        irq,
 
     // input errors
@@ -38,6 +39,10 @@ module pk_plx_cov #(
     input logic end_prev_go,
     input logic stall_go,
     input logic go_flush,
+    input logic go_start,
+    input logic hd_valid,
+    input logic stall_full,
+    input logic asc_pass_done,
     input logic in_sweep,
     input logic in_enabled,
     input logic csr_enable,
@@ -72,7 +77,10 @@ module pk_plx_cov #(
 
     // report path
     input logic fin_reported,
-    input logic fin_rejected
+    input logic fin_rejected,
+    input logic asc_cq_push,
+    input logic fin_cq_full,
+    input logic fin_id_free
 );
 
   `include "pk_plx_defs.vh"
@@ -97,6 +105,12 @@ module pk_plx_cov #(
   assign out_beat = m_axis_tvalid && m_axis_tready;
   assign in_type  = s_axis_tdata[TYPE_LSB+:4];
   assign out_type = m_axis_tdata[TYPE_LSB+:4];
+
+  logic apb_read;
+  logic apb_write;
+
+  assign apb_read  = psel && penable && !pwrite;
+  assign apb_write = psel && penable && pwrite;
 
   always_ff @(posedge clk or negedge rst_sync_n) begin
     if (!rst_sync_n) begin
@@ -159,6 +173,38 @@ module pk_plx_cov #(
   cover property (disable iff (!rst_sync_n) $rose(in_enabled));
 
   // ===========================================================================
+  // Requests in one cycle
+  // ===========================================================================
+  logic cfg_write;
+  logic ctrl_write;
+  logic flush_write;
+  logic flush_due;
+
+  assign cfg_write   = apb_write && paddr >= PLX_REG_GAP_R && paddr <= PLX_REG_MIN_SWEEPS;
+  assign ctrl_write  = apb_write && paddr == PLX_REG_CTRL;
+  assign flush_write = ctrl_write && pwdata[PLX_CTRL_FLUSH];
+  assign flush_due   = csr_flush_req || (!csr_enable && in_enabled);
+
+  c_plx_start_cfg_write :
+  cover property (disable iff (!rst_sync_n) go_start && cfg_write);
+  c_plx_start_enable_write :
+  cover property (disable iff (!rst_sync_n) go_start && ctrl_write && pwdata[PLX_CTRL_ENABLE] != csr_enable);
+  c_plx_flush_pass_end :
+  cover property (disable iff (!rst_sync_n) asc_pass_done && flush_write && hd_valid);
+  c_plx_flush_end_write :
+  cover property (disable iff (!rst_sync_n) asc_flush_done && flush_write);
+  c_plx_stall_beat :
+  cover property (disable iff (!rst_sync_n) stall_full && in_beat && in_sweep && flush_due);
+  c_plx_flush_before_start :
+  cover property (disable iff (!rst_sync_n) go_flush && hd_valid);
+  c_plx_flush_disabled :
+  cover property (disable iff (!rst_sync_n) go_flush && csr_flush_req && !csr_enable && !in_enabled);
+  c_plx_enable_reset_midsweep :
+  cover property (disable iff (!rst_sync_n) $rose(csr_enable) && in_sweep && in_enabled);
+  c_plx_close_at_free :
+  cover property (disable iff (!rst_sync_n) asc_cq_push && fin_cq_full && fin_id_free);
+
+  // ===========================================================================
   // Range cuts
   // ===========================================================================
   c_plx_cut_valley :
@@ -213,11 +259,6 @@ module pk_plx_cov #(
   // ===========================================================================
   // Parameters and interrupt
   // ===========================================================================
-  logic apb_read;
-  logic apb_write;
-
-  assign apb_read  = psel && penable && !pwrite;
-  assign apb_write = psel && penable && pwrite;
 
   c_plx_param_read :
   cover property (disable iff (!rst_sync_n) apb_read && paddr == PLX_REG_PARAM);
@@ -255,6 +296,7 @@ bind pk_plx pk_plx_cov #(
     .penable         (penable),
     .pwrite          (pwrite),
     .paddr           (paddr),
+    .pwdata          (pwdata),
     .irq             (irq),
     .err_type        (u_in.u_parse.err_type),
     .err_short       (u_in.u_parse.err_short),
@@ -268,6 +310,10 @@ bind pk_plx pk_plx_cov #(
     .end_prev_go     (u_in.u_seq.end_prev_go),
     .stall_go        (u_in.u_seq.stall_go),
     .go_flush        (u_in.u_seq.go_flush),
+    .go_start        (u_in.u_seq.go_start),
+    .hd_valid        (u_in.u_seq.hd_valid),
+    .stall_full      (u_in.stall_full),
+    .asc_pass_done   (asc_pass_done),
     .in_sweep        (in_sweep),
     .in_enabled      (in_enabled),
     .csr_enable      (csr_enable),
@@ -294,5 +340,8 @@ bind pk_plx pk_plx_cov #(
     .run_valid       (run_valid),
     .asc_run_ready   (asc_run_ready),
     .fin_reported    (fin_reported),
-    .fin_rejected    (fin_rejected)
+    .fin_rejected    (fin_rejected),
+    .asc_cq_push     (asc_cq_push),
+    .fin_cq_full     (fin_cq_full),
+    .fin_id_free     (fin_id_free)
 );
