@@ -45,12 +45,13 @@ EDGE_MARGIN = 16
 SWEEP_START_LAG = 7
 
 
-class StartAnchor(str):
-    """A ``c<n>`` anchor placed against a sweep start, not between records.
+class RaceAnchor(str):
+    """A ``c<n>`` anchor placed against an event inside the extractor.
 
-    The model takes the write before or after the opening record by the side
-    of the start on which its access cycle falls, so the gap check of other
-    cycle anchors does not apply.
+    The event is a sweep start or a pass end, which may lie close to a
+    record. The scene puts the write on the side of that record where the
+    specification's outcome places it, so the gap check of other cycle
+    anchors does not apply.
     """
 
 
@@ -164,7 +165,7 @@ def scene_folder(scene):
             elif name == "IRQ":
                 folder.check_irq(anchor, model.irq)
             else:
-                if anchor.startswith("c") and index < total and not isinstance(anchor, StartAnchor):
+                if anchor.startswith("c") and index < total and not isinstance(anchor, RaceAnchor):
                     assert offered[index - 1] + EDGE_MARGIN <= int(anchor[1:]) \
                         <= offered[index] - EDGE_MARGIN, "write %s not between records" % anchor
                 err = model.write(name, value)

@@ -11,10 +11,10 @@ threshold BASE.
 """
 from dataclasses import dataclass, field
 
-from . import regs
+from . import casefile, regs
+from .casefile import SWEEP_START_LAG, RaceAnchor
 from .model import REPORT_HELD
-from .casefile import SWEEP_START_LAG, StartAnchor
-from .records import FLAG_MERGED, FLAG_OVERFLOW, StreamBuilder, Summary
+from .records import BEATS, FLAG_MERGED, FLAG_OVERFLOW, StreamBuilder, Summary
 from .scene import (CircularScan, Scene, SectorScan, Target, TimeBase,
                     cfar_set, q610)
 
@@ -60,6 +60,8 @@ SEEDS = {
     "plx_irq":              7136,
     "plx_start_write":      7137,
     "plx_start_enable":     7138,
+    "plx_flush_pass_end":   7139,
+    "plx_stall_beat":       7140,
 }
 
 # Review rows that each scene covers
@@ -1037,7 +1039,7 @@ def start_write(records, opening, offset, name, value):
     """
     at = records[opening].cycle + SWEEP_START_LAG + offset - ACCESS_LAG
     position = opening if offset < 0 else opening + 1
-    return (position, StartAnchor("c%d" % at), name, value)
+    return (position, RaceAnchor("c%d" % at), name, value)
 
 
 def start_race_rows(name, first):
@@ -1068,8 +1070,8 @@ def plx_start_write(seed=SEEDS["plx_start_write"], raced=START_RACED):
     """Configuration writes one cycle before, in and one cycle after a sweep start.
 
     Every register is raced at each offset in a block of its own, which
-    ends with three empty sweeps so that no plot outlives it. The old value
-    is written back between blocks.
+    ends with three empty sweeps so that no plot outlives it. The raced
+    register gets its old value back before the next block.
     """
     build = StreamBuilder(seq=300, azimuth=0x7800, cells=512)
     lead_in(build)
@@ -1086,10 +1088,12 @@ def plx_start_write(seed=SEEDS["plx_start_write"], raced=START_RACED):
     records = pace(build.records)
 
     events = []
+    previous = None
     for name, offset, old, new, begin, opening in blocks:
-        if begin > 1:
-            events.append(write_between(records, begin, name, old))
+        if previous:
+            events.append(write_between(records, begin, *previous))
         events.append(start_write(records, opening, offset, name, new))
+        previous = (name, old)
     races = {offset: len(raced) for offset in RACE_OFFSETS}
     params = {"start_cfg_before": races[-1], "start_cfg_at": races[0],
               "start_cfg_after": races[1], "start_enable_at": 0}
@@ -1113,20 +1117,85 @@ def plx_start_enable(seed=SEEDS["plx_start_enable"]):
         for _ in range(2):
             build.sweep(target).advance(16)
         openings.append(len(build.records))
-        for _ in range(3):
+        build.sweep(target).advance(16)
+        disabled = len(build.records)
+        for _ in range(2):
             build.sweep(target).advance(16)
         openings.append(len(build.records))
         for _ in range(3):
             build.sweep(target).advance(16)
     empties(build, 2, 16)
     records = pace(build.records)
+
+    # FLUSH alone while the list is empty and ENABLE is clear
+    flush = write_between(records, disabled, "CTRL", regs.CTRL_FLUSH)
     values = [0, regs.CTRL_ENABLE] * 2
     events = [start_write(records, opening, 0, "CTRL", value)
               for opening, value in zip(openings, values)]
     params = {"start_cfg_before": 0, "start_cfg_at": 0, "start_cfg_after": 0,
               "start_enable_at": len(events)}
+    events.append(flush)
     return PlxScene("plx_start_enable", seed, records, settings(),
                     events=events, params=params)
+
+
+def plx_flush_pass_end(seed=SEEDS["plx_flush_pass_end"], offsets=range(1, 49)):
+    """FLUSH written at every cycle from a sweep start to well past its pass.
+
+    Each raced sweep holds two targets, and the next sweep, an empty one,
+    follows its summary at once, so that it waits at the end of the pass.
+    One write per pair moves one cycle later each time, and the testbench
+    counts the write that meets the end of the pass. The model places every
+    flush before the waiting sweep, as the specification does for a write at
+    or before the end of the pass. A flush after the empty sweep would close
+    the same plots with the same records, so the records do not show which
+    write met the end of the pass, and the testbench asserts the order.
+    """
+    build = StreamBuilder(seq=0x2200, azimuth=0x1000, cells=512)
+    lead_in(build)
+    target = cells(80, (3.0, 4.0, 3.0)) + spots([300])
+    waiting = []
+    for _ in offsets:
+        build.sweep(target).advance(16)
+        waiting.append(len(build.records))
+        build.sweep([]).advance(16)
+    empties(build, 1, 16)
+    records = pace(build.records)
+    for position in waiting:
+        records[position].cycle = records[position - 1].cycle + BEATS
+    flush = regs.CTRL_ENABLE | regs.CTRL_FLUSH
+    events = []
+    for position, offset in zip(waiting, offsets):
+        at = records[position - 1].cycle + SWEEP_START_LAG + offset - ACCESS_LAG
+        events.append((position, RaceAnchor("c%d" % at), "CTRL", flush))
+    return PlxScene("plx_flush_pass_end", seed, records, settings(GAP_AZ=15),
+                    events=events, params={"flush_pass_end_min": 1})
+
+
+def plx_stall_beat(seed=SEEDS["plx_stall_beat"]):
+    """A beat offered in the cycle the open sweep would stall, with a flush due.
+
+    The sweep's records stop inside the sweep, FLUSH is written during the
+    pause, and the next record of the sweep comes after exactly the idle
+    count of a stall. The sweep does not stall, so it ends at its summary
+    and the flush follows its pass.
+    """
+    build = StreamBuilder(seq=610, azimuth=0x2400, cells=512)
+    lead_in(build)
+    target = cells(300, (3.0, 4.0, 4.5, 3.5))
+    for _ in range(2):
+        build.sweep(target).advance(16)
+    pause = len(build.records) + 2
+    for _ in range(3):
+        build.sweep(target).advance(16)
+    empties(build, 3, 16)
+    records = pace(build.records)
+    last_beat = records[pause - 1].cycle + BEATS - 1
+    delay(records, pause, last_beat + casefile.STALL_IDLE + 1 - records[pause].cycle)
+    flush_at = last_beat + casefile.STALL_IDLE // 2
+    events = [(pause, "c%d" % flush_at, "CTRL", regs.CTRL_ENABLE | regs.CTRL_FLUSH)]
+    return PlxScene("plx_stall_beat", seed, records, settings(), events=events,
+                    params={"watchdog": 2 * casefile.STALL_IDLE})
 
 
 SCENES = {name: globals()[name] for name in SEEDS}

@@ -1,0 +1,73 @@
+# =============================================================================
+# test_plx_race_scenes.py : scenes that race requests in one cycle
+# =============================================================================
+import dataclasses
+
+import pytest
+
+from plxmodel import casefile, scenes
+from plxmodel.casefile import RaceAnchor, scene_folder
+from plxmodel.records import BEATS
+
+
+def outcome(scene):
+    folder, model = scene_folder(scene)
+    beats = [beat for plot in model.plots for beat in plot.beats()]
+    return beats, dict(model.counters), folder
+
+
+def race_events(scene):
+    return [index for index, event in enumerate(scene.events) if isinstance(event[1], RaceAnchor)]
+
+
+# -----------------------------------------------------------------------------
+# Placement
+# -----------------------------------------------------------------------------
+@pytest.mark.parametrize("offset, side", [(-1, 0), (0, 1), (1, 1)])
+def test_start_write_side(offset, side):
+    records = scenes.plx_start_write().records
+    opening = 5
+    position, anchor, _, _ = scenes.start_write(records, opening, offset, "GAP_R", 2)
+    assert position == opening + side
+    assert isinstance(anchor, RaceAnchor)
+    access = int(anchor[1:]) + scenes.ACCESS_LAG
+    assert access == records[opening].cycle + casefile.SWEEP_START_LAG + offset
+
+
+def test_start_write_counts():
+    scene = scenes.plx_start_write()
+    assert len(race_events(scene)) == 3 * len(scenes.START_RACED)
+    for key in ("start_cfg_before", "start_cfg_at", "start_cfg_after"):
+        assert scene.params[key] == len(scenes.START_RACED)
+
+
+def test_start_enable_counts():
+    scene = scenes.plx_start_enable()
+    assert len(race_events(scene)) == scene.params["start_enable_at"] == 4
+
+
+def test_stall_beat_at_the_stall():
+    scene = scenes.plx_stall_beat()
+    gaps = [later.cycle - (earlier.cycle + BEATS - 1)
+            for earlier, later in zip(scene.records, scene.records[1:])]
+    assert max(gaps) == casefile.STALL_IDLE + 1
+
+
+# -----------------------------------------------------------------------------
+# Each race decides the result
+# -----------------------------------------------------------------------------
+def flipped(scene, index):
+    """The scene with race write `index` taken on the other side of its record."""
+    events = list(scene.events)
+    position, anchor, name, value = events[index]
+    at_opening = scene.records[position].cycle < int(anchor[1:])
+    events[index] = (position + 1 if at_opening else position - 1, anchor, name, value)
+    return dataclasses.replace(scene, events=events)
+
+
+@pytest.mark.parametrize("name", ["plx_start_write", "plx_start_enable"])
+def test_every_start_race_shows(name):
+    scene = scenes.SCENES[name]()
+    reference = outcome(scene)[:2]
+    for index in race_events(scene):
+        assert outcome(flipped(scene, index))[:2] != reference, scene.events[index]
