@@ -172,9 +172,10 @@ test-plx: plx-build
 	cat $$results; \
 	total=$$(wc -l <$$runs); passed=$$(grep -c '^PASS ' $$results); \
 	status=0; \
-	[ $$(wc -l <$$results) -eq $$total ] || { echo "test-plx: $$(wc -l <$$results) results for $$total runs"; status=1; }; \
+	ran=$$(grep -c -E '^(PASS|FAIL) ' $$results); \
+	[ $$ran -eq $$total ] || { echo "test-plx: $$ran results for $$total runs"; status=1; }; \
 	known=$$(grep -v '^#' $(PLX_KNOWN) | awk 'NF { print $$1 }'); \
-	for c in $$(awk '$$1 != "PASS" { print $$4 }' $$results | sort -u); do \
+	for c in $$(awk '$$1 == "FAIL" { print $$4 }' $$results | sort -u); do \
 	    if echo "$$known" | grep -qx "$$c"; then \
 	        echo "known failure: $$(grep "^$$c " $(PLX_KNOWN))"; \
 	    else \
@@ -182,8 +183,8 @@ test-plx: plx-build
 	    fi; \
 	done; \
 	for c in $$known; do \
-	    if awk -v c=$$c '$$4 == c' $$results | grep -q . && \
-	        ! awk -v c=$$c '$$4 == c && $$1 != "PASS"' $$results | grep -q .; then \
+	    if awk -v c=$$c '($$1 == "PASS" || $$1 == "FAIL") && $$4 == c' $$results | grep -q . && \
+	        ! awk -v c=$$c '$$4 == c && $$1 == "FAIL"' $$results | grep -q .; then \
 	        echo "listed as a known failure but passes: $$c"; status=1; \
 	    fi; \
 	done; \
