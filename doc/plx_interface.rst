@@ -112,7 +112,10 @@ after ENABLE is set, so d has no effect there.
 The sweeps are processed in stream order. A sweep starts when the pass of
 the previous sweep and any flush that is due have ended, and it is in
 progress from its start until its own pass ends (Section 4.4). Its records
-wait in the input FIFO until then. Whether a sweep is in progress decides
+wait in the input FIFO until then. When no sweep is in progress, no flush is
+due and the input FIFO is empty, a sweep starts 7 cycles after the first beat
+of its opening record is accepted, with the three beats of that record
+accepted in consecutive cycles. Whether a sweep is in progress decides
 only STATUS.SWEEP, when a flush runs and when the next sweep starts. It has
 no effect on where a sweep ends. Each sweep is processed with the
 configuration sampled at its start (GAP_R, GAP_AZ, SPLIT_DROP, EXT_R,
