@@ -62,6 +62,7 @@ SEEDS = {
     "plx_start_enable":     7138,
     "plx_flush_pass_end":   7139,
     "plx_stall_beat":       7140,
+    "plx_flush_waiting":    7141,
 }
 
 # Review rows that each scene covers
@@ -1139,7 +1140,8 @@ def plx_start_enable(seed=SEEDS["plx_start_enable"]):
                     events=events, params=params)
 
 
-def plx_flush_pass_end(seed=SEEDS["plx_flush_pass_end"], offsets=range(1, 49)):
+def plx_flush_pass_end(seed=SEEDS["plx_flush_pass_end"], offsets=range(1, 49),
+                       name="plx_flush_pass_end", meets=1):
     """FLUSH written at every cycle from a sweep start to well past its pass.
 
     Each raced sweep holds two targets, and the next sweep, an empty one,
@@ -1168,8 +1170,13 @@ def plx_flush_pass_end(seed=SEEDS["plx_flush_pass_end"], offsets=range(1, 49)):
     for position, offset in zip(waiting, offsets):
         at = records[position - 1].cycle + SWEEP_START_LAG + offset - ACCESS_LAG
         events.append((position, RaceAnchor("c%d" % at), "CTRL", flush))
-    return PlxScene("plx_flush_pass_end", seed, records, settings(GAP_AZ=15),
-                    events=events, params={"flush_pass_end_min": 1})
+    return PlxScene(name, seed, records, settings(GAP_AZ=15),
+                    events=events, params={"flush_pass_end_min": meets})
+
+
+def plx_flush_waiting(seed=SEEDS["plx_flush_waiting"]):
+    """FLUSH written early in the pass, so that the flush and the next sweep both wait."""
+    return plx_flush_pass_end(seed, offsets=range(1, 6), name="plx_flush_waiting", meets=0)
 
 
 def plx_stall_beat(seed=SEEDS["plx_stall_beat"]):
