@@ -63,6 +63,7 @@ SEEDS = {
     "plx_flush_pass_end":   7139,
     "plx_stall_beat":       7140,
     "plx_flush_waiting":    7141,
+    "plx_irq_clear_flush":  7142,
 }
 
 # Review rows that each scene covers
@@ -1204,5 +1205,37 @@ def plx_stall_beat(seed=SEEDS["plx_stall_beat"]):
     return PlxScene("plx_stall_beat", seed, records, settings(), events=events,
                     params={"watchdog": 2 * casefile.STALL_IDLE})
 
+
+def plx_irq_clear_flush(seed=SEEDS["plx_irq_clear_flush"], writes=16):
+    """FLUSH_DONE cleared at every cycle around the end of a flush.
+
+    Each of three flushes of six plots is followed by a train of clears.
+    The APB host needs three cycles per access, so the trains start one
+    cycle apart and together meet every cycle. The last clears come after
+    the flush, so FLUSH_DONE ends clear in the model and in the block, and
+    the testbench asserts that a clear that met the event left the bit set.
+    """
+    build = StreamBuilder(seq=420, azimuth=0x3300, cells=512)
+    lead_in(build)
+    row = spots([40 + 60 * k for k in range(6)])
+    flushed = []
+    for _ in range(3):
+        for _ in range(2):
+            build.sweep(row).advance(16)
+        flushed.append(len(build.records))
+    build.sweep(row).advance(16)
+    empties(build, 2, 16)
+    records = pace(build.records)
+    for position in flushed:
+        delay(records, position, 4 * writes)
+    flush = regs.CTRL_ENABLE | regs.CTRL_FLUSH
+    events = []
+    for phase, position in enumerate(flushed):
+        start = records[position - 1].cycle + SWEEP_GAP // 2
+        events.append((position, "c%d" % start, "CTRL", flush))
+        events += [(position, "c%d" % (start + 3 + phase + 3 * k), "IRQ_STATUS",
+                    regs.IRQ_FLUSH_DONE) for k in range(writes)]
+    return PlxScene("plx_irq_clear_flush", seed, records, settings(GAP_AZ=3),
+                    events=events, params={"flush_end_clear_min": 1})
 
 SCENES = {name: globals()[name] for name in SEEDS}

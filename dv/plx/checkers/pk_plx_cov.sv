@@ -201,6 +201,9 @@ module pk_plx_cov #(
   cover property (disable iff (!rst_sync_n) go_flush && csr_flush_req && !csr_enable && !in_enabled);
   c_plx_enable_reset_midsweep :
   cover property (disable iff (!rst_sync_n) $rose(csr_enable) && in_sweep && in_enabled);
+  c_plx_irq_clear_event :
+  cover property (disable iff (!rst_sync_n)
+      asc_flush_done && apb_write && paddr == PLX_REG_IRQ_STATUS && pwdata[PLX_IRQ_FLUSH_DONE]);
   c_plx_close_at_free :
   cover property (disable iff (!rst_sync_n) asc_cq_push && fin_cq_full && fin_id_free);
 

@@ -9,6 +9,7 @@ module pk_plx_start_probe (
     input logic        go_flush,
     input logic        hd_valid,
     input logic        asc_pass_done,
+    input logic        asc_flush_done,
     input logic        in_enabled,
     input logic [ 1:0] in_cfg_gap_r,
     input logic [ 3:0] in_cfg_gap_az,
@@ -25,12 +26,14 @@ module pk_plx_start_probe (
   logic start;
   logic flush;
   logic pass_end;
+  logic flush_end;
   logic waiting;
 
-  assign start    = rst_n && go_start;
-  assign flush    = rst_n && go_flush;
-  assign pass_end = rst_n && asc_pass_done;
-  assign waiting  = rst_n && hd_valid;
+  assign start     = rst_n && go_start;
+  assign flush     = rst_n && go_flush;
+  assign pass_end  = rst_n && asc_pass_done;
+  assign flush_end = rst_n && asc_flush_done;
+  assign waiting   = rst_n && hd_valid;
 
   // ---------------------------------------------------------------------------
   // Configuration in force, in register order

@@ -192,25 +192,27 @@ module tb_plx;
     expect_cfg_races    = '{-1, -1, -1};
     expect_enable_races = -1;
     expect_pass_end_flushes = 0;
+    expect_flush_end_clears = 0;
     fd = $fopen({case_dir, "/params.txt"}, "r");
     if (fd == 0) setup_fail($sformatf("cannot open %s/params.txt", case_dir));
     while ($fgets(line, fd) > 0) begin
       if (blank(line)) continue;
       if ($sscanf(line, "%s %d", key, value) != 2) setup_fail($sformatf("params.txt unreadable: %s", line));
       case (key)
-        "seed":               case_seed = value;
-        "plot_max":           case_plot_max = value;
-        "sink_ready_pct":     ready_pct = value;
-        "sink_stall_from":    stall_from = value;
-        "sink_stall_until":   stall_until = value;
-        "tready_may_fall":    tready_may_fall = value;
-        "watchdog":           watchdog = value;
-        "start_cfg_before":   expect_cfg_races[0] = value;
-        "start_cfg_at":       expect_cfg_races[1] = value;
-        "start_cfg_after":    expect_cfg_races[2] = value;
-        "start_enable_at":    expect_enable_races = value;
-        "flush_pass_end_min": expect_pass_end_flushes = value;
-        default:              ;
+        "seed":                case_seed = value;
+        "plot_max":            case_plot_max = value;
+        "sink_ready_pct":      ready_pct = value;
+        "sink_stall_from":     stall_from = value;
+        "sink_stall_until":    stall_until = value;
+        "tready_may_fall":     tready_may_fall = value;
+        "watchdog":            watchdog = value;
+        "start_cfg_before":    expect_cfg_races[0] = value;
+        "start_cfg_at":        expect_cfg_races[1] = value;
+        "start_cfg_after":     expect_cfg_races[2] = value;
+        "start_enable_at":     expect_enable_races = value;
+        "flush_pass_end_min":  expect_pass_end_flushes = value;
+        "flush_end_clear_min": expect_flush_end_clears = value;
+        default:               ;
       endcase
     end
     $fclose(fd);
@@ -624,6 +626,8 @@ module tb_plx;
   int expect_enable_races;
   int pass_end_flushes;
   int expect_pass_end_flushes;
+  int flush_end_clears;
+  int expect_flush_end_clears;
 
 `ifndef PK_GATE
   localparam int CFG_W = 2 + 4 + 16 + 8 + 8 + 8 + 5;
@@ -638,6 +642,8 @@ module tb_plx;
   logic             flush_write;
   logic             pass_end;
   logic             flush_start;
+  logic             flush_end;
+  logic             done_clear;
   logic             write_before;
   logic             start_before;
 
@@ -648,6 +654,8 @@ module tb_plx;
   assign sweep_start  = dut.u_in.u_seq.u_start_probe.start;
   assign pass_end     = dut.u_in.u_seq.u_start_probe.pass_end;
   assign flush_start  = dut.u_in.u_seq.u_start_probe.flush;
+  assign flush_end    = dut.u_in.u_seq.u_start_probe.flush_end;
+  assign done_clear   = write_taken && paddr == PLX_REG_IRQ_STATUS && pwdata[PLX_IRQ_FLUSH_DONE];
   assign sampled_cfg  = {
     dut.u_in.u_seq.u_start_probe.gap_r,
     dut.u_in.u_seq.u_start_probe.gap_az,
@@ -685,19 +693,25 @@ module tb_plx;
                       sampled_cfg, dut.u_in.u_seq.u_start_probe.enabled, $past(shadow_cfg),
                       $past(shadow_enable), where_text()));
 
-  // A FLUSH written as a pass ends is owed until its flush starts, and no
-  // sweep may start in the meantime.
+  // A FLUSH write is owed from the next cycle until a flush starts, and no
+  // sweep may start meanwhile. In its own cycle a start is allowed, except
+  // as a pass ends.
   logic flush_owed;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) flush_owed <= 1'b0;
     else if (flush_start) flush_owed <= 1'b0;
-    else if (pass_end && flush_write) flush_owed <= 1'b1;
+    else if (flush_write) flush_owed <= 1'b1;
   end
 
-  a_flush_pass_end :
+  a_flush_first :
   assert property (@(posedge clk) disable iff (!rst_n) (pass_end && flush_write || flush_owed) |-> !sweep_start)
-  else fail($sformatf("FLUSH written as a pass ended, but a sweep started before the flush %s", where_text()));
+  else fail($sformatf("a sweep started after a FLUSH write and before its flush %s", where_text()));
+
+  a_irq_clear_event :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flush_end && done_clear |=> dut.u_csr.irq_status[PLX_IRQ_FLUSH_DONE])
+  else fail($sformatf("FLUSH_DONE cleared by a write in the cycle a flush ended %s", where_text()));
 
   // Writes one cycle before, in and one cycle after each start
   always @(posedge clk or negedge rst_n) begin
@@ -728,6 +742,10 @@ module tb_plx;
           $display("START run cycle %0d: FLUSH written as a pass ended with a sweep waiting",
                    run_cycle - base_cycle);
         end
+        if (flush_end && done_clear) begin
+          flush_end_clears++;
+          $display("START run cycle %0d: FLUSH_DONE cleared as a flush ended", run_cycle - base_cycle);
+        end
         if (sweep_start && enable_write) begin
           start_enable_races++;
           $display("START run cycle %0d: ENABLE written to %0d in the start cycle", run_cycle - base_cycle,
@@ -740,9 +758,10 @@ module tb_plx;
 
   task automatic check_start_races();
     string names[3] = '{"before", "at", "after"};
-    $display({"START %0d sweep starts, configuration writes before/at/after a start %0d %0d %0d, ",
-              "ENABLE writes at a start %0d, FLUSH writes at a pass end %0d"}, start_count, start_cfg_races[0],
-             start_cfg_races[1], start_cfg_races[2], start_enable_races, pass_end_flushes);
+    $display("START %0d sweep starts, configuration writes before/at/after a start %0d %0d %0d", start_count,
+             start_cfg_races[0], start_cfg_races[1], start_cfg_races[2]);
+    $display("START ENABLE writes at a start %0d, FLUSH writes at a pass end %0d, FLUSH_DONE clears at a flush end %0d",
+             start_enable_races, pass_end_flushes, flush_end_clears);
     if (test_name != "case") return;
     foreach (names[i])
       if (expect_cfg_races[i] >= 0 && start_cfg_races[i] != expect_cfg_races[i])
@@ -754,6 +773,9 @@ module tb_plx;
     if (pass_end_flushes < expect_pass_end_flushes)
       fail($sformatf("%0d FLUSH writes met the end of a pass, the case needs %0d", pass_end_flushes,
                      expect_pass_end_flushes));
+    if (flush_end_clears < expect_flush_end_clears)
+      fail($sformatf("%0d FLUSH_DONE clears met the end of a flush, the case needs %0d", flush_end_clears,
+                     expect_flush_end_clears));
   endtask
 
   // ===========================================================================
