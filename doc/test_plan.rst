@@ -694,3 +694,90 @@ c_plx_irq_enable_write         plx_irq                 IRQ_ENABLE written
 c_plx_irq_set                  plx_irq                 ``irq`` asserted
 c_plx_irq_clear                plx_irq                 ``irq`` deasserted
 =============================  ======================  ===========================
+
+9.6 Requests in one cycle
+-------------------------
+
+The rows of the concurrent request table of the Plot Extractor Interface
+Specification, Section 7, are covered in the cycle where the two requests
+meet. A case places a write against a sweep start from the start lag of
+Section 3.2 of that specification, and the testbench counts the
+configuration writes that fall one cycle before, in and one cycle after a
+start, and the ENABLE writes in a start cycle, against the counts in the
+case's params.txt, in both simulators.
+
+The probe ``pk_plx_start_probe``, bound to ``pk_plx_in_seq``, gives the
+testbench the start strobe, the pass end, the flush start and end, and the
+configuration in force. The testbench keeps a shadow of every register write
+seen at the port and asserts the properties below.
+
+* ``a_start_config``: the configuration and ENABLE taken at a start equal the
+  shadow before the write of the start cycle.
+* ``a_flush_first``: no sweep starts after a FLUSH write until a flush
+  starts, nor in the cycle of the write when a pass ends in it.
+* ``a_irq_clear_event``: FLUSH_DONE is still set after a clear written in the
+  cycle a flush ends.
+
+=============================  ======================  ===========================
+Cover point                    Run                     Event
+=============================  ======================  ===========================
+c_plx_start_cfg_write          plx_start_write         Configuration write in the
+                                                       start cycle
+c_plx_start_enable_write       plx_start_enable        ENABLE write in the start
+                                                       cycle
+c_plx_flush_pass_end           plx_flush_pass_end      FLUSH written as a pass ends
+                                                       with a sweep waiting
+c_plx_flush_end_write          plx_same_cycle          FLUSH written as a flush
+                                                       ends
+c_plx_stall_beat               plx_stall_beat          Beat accepted as the open
+                                                       sweep would stall, flush due
+c_plx_flush_before_start       plx_flush_waiting       Flush started with a sweep
+                                                       waiting
+c_plx_flush_disabled           plx_start_enable        FLUSH run with ENABLE and
+                                                       STATUS.ENABLED clear
+c_plx_enable_reset_midsweep    plx_enable_midsweep     ENABLE set again inside an
+                                                       enabled sweep
+c_plx_irq_clear_event          plx_irq_clear_flush     FLUSH_DONE cleared as a
+                                                       flush ends
+=============================  ======================  ===========================
+
+The case that drives each row of the concurrent request table is given in
+the table below.
+
+==================================================  =====================  =================================
+Requests in one cycle                               Case                   Check
+==================================================  =====================  =================================
+Configuration write and a sweep start               plx_start_write        Plots, ``a_start_config``
+ENABLE write and a sweep start                      plx_start_enable       Plots, ``a_start_config``
+FLUSH write and the end of a pass                   plx_flush_pass_end     ``a_flush_first``
+FLUSH write and the end of a flush                  plx_same_cycle         Plots, FLUSH and FLUSH_DONE
+A beat accepted and the stall of the open sweep     plx_stall_beat         Plots and counters
+A waiting flush and a waiting sweep start           plx_flush_waiting      Plots, ``a_flush_first``
+FLUSH while ENABLE is clear                         plx_start_enable       FLUSH_DONE and counters
+ENABLE cleared and set again before the pass ends   plx_enable_midsweep    Plots and counters
+Counter read and its increment                      none                   none
+IRQ_STATUS clear and a new event on that bit        plx_irq_clear_flush    ``a_irq_clear_event``
+A close and the report path freeing a queue entry   none                   none
+A drop and the next queued close                    plx_close_queue_full   Lost count in the plot records
+==================================================  =====================  =================================
+
+In ``plx_start_write`` each of GAP_R, SPLIT_DROP, MIN_CELLS, EXT_AZ and
+GAP_AZ is written once at each of the three offsets, and a model test
+checks that taking any of these writes on the other side of its start
+changes the plots or the counters. ``plx_flush_pass_end`` writes FLUSH at
+every cycle from 1 to 48 cycles after a start, one write per sweep, and
+fails while the RTL starts the waiting sweep in the cycle the pass ends (see
+dv/plx/known_failures.txt). Its records are the same in either order, so
+only the assertion sees the fault. ``a_flush_first`` holds in every run of
+every case.
+
+``plx_irq_clear_flush`` follows each of three flushes with a train of
+FLUSH_DONE clears, the trains one cycle apart, so that one clear meets the
+end of a flush. The last clears come after the flush, so the final
+IRQ_STATUS read does not show the race, and only the assertion does.
+
+Two rows are not driven. The specification does not give the cycle in which
+a counter is incremented or a close queue entry is freed, relative to the
+port, so the model cannot place the read or the close in that cycle. The
+cover point ``c_plx_close_at_free`` is bound for the last of them and is not
+reached by any case.
