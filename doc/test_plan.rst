@@ -768,8 +768,9 @@ changes the plots or the counters. ``plx_flush_pass_end`` writes FLUSH at
 every cycle from 1 to 48 cycles after a start, one write per sweep, and
 fails while the RTL starts the waiting sweep in the cycle the pass ends (see
 dv/plx/known_failures.txt). Its records are the same in either order, so
-only the assertion sees the fault. ``a_flush_first`` holds in every run of
-every case.
+only the assertion sees the fault. ``a_flush_first`` holds in every other
+run of ``make test-plx`` on ``tb_plx``. The chained runs on ``tb_chain`` do
+not carry these assertions.
 
 ``plx_irq_clear_flush`` follows each of three flushes with a train of
 FLUSH_DONE clears, the trains one cycle apart, so that one clear meets the
