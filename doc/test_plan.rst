@@ -375,37 +375,38 @@ that many.
 8 Formal proofs
 ===============
 
-``make formal`` proves the ordering, ownership and no-loss properties of the
-block at reduced sizes, side by side in ``FORMAL_JOBS`` jobs (8 by default),
-each proof in its own folder under ``build/formal``. A proof passes only
-when it is decided. A failure, an error, a time-out of 300 seconds or an
-undecided induction fails the target. The reduced depths of the report unit
-are set through the ``pk_rpt`` parameters ``DET_DEPTH`` and ``SUM_DEPTH``,
-whose defaults (16 and 4) are the shipped sizes.
+``make formal`` proves the ordering, ownership, no-loss and CUT level
+properties of the block at reduced sizes, side by side in ``FORMAL_JOBS``
+jobs (8 by default), each proof in its own folder under ``build/formal``.
+A proof passes only when it is decided. A failure, an error, a time-out of
+300 seconds or an undecided induction fails the target. The reduced depths
+of the report unit are set through the ``pk_rpt`` parameters ``DET_DEPTH``
+and ``SUM_DEPTH``, whose defaults (16 and 4) are the shipped sizes.
 
 The induction proofs carry auxiliary invariants that tie the unit's
 pointers, counts, output stage, bank states and queue entries to the
 harness's counts. They are proved together with the properties and are not
 assumed. The proofs, their kind and size, and the times measured by
-``make formal FORMAL_JOBS=2`` (1 minute 48 seconds in all) are given in the
-table below. Every proof passed.
+``make formal FORMAL_JOBS=2`` on a shared machine (3 minutes 24 seconds in
+all, with the cover and plot extractor tasks) are given in the table below.
+Every proof passed.
 
 =========================  =======================  ==========================  ========
 Proof                      Kind                     Size                        Time (s)
 =========================  =======================  ==========================  ========
-rank-prove                 k-induction, depth 3     N = 8                       18
-detector-schedule          k-induction, depth 24    N = 8, L = 24 to 32         4
-detector-pipeline          k-induction, depth 60    N = 8                       6
-detector-level             bounded, depth 120       N = 8, L = 24 to 32         89
-ingest-ownership           PDR                      8-cell buffer, L = 4 to 8   6
-ingest-data                k-induction, depth 10    8-cell buffer, L = 4 to 8   10
-report-frame               k-induction, depth 4     FIFO 4, queue 2             11
-report-records             k-induction, depth 4     FIFO 4, queue 2             9
-report-summaries           k-induction, depth 4     FIFO 4, queue 2             10
+rank-prove                 k-induction, depth 3     N = 8                       31
+detector-schedule          k-induction, depth 24    N = 8, L = 24 to 32         5
+detector-pipeline          k-induction, depth 60    N = 8                       8
+detector-level             k-induction, depth 24    N = 8, L = 24 to 32         7
+ingest-ownership           PDR                      8-cell buffer, L = 4 to 8   8
+ingest-data                k-induction, depth 10    8-cell buffer, L = 4 to 8   24
+report-frame               k-induction, depth 4     FIFO 4, queue 2             18
+report-records             k-induction, depth 4     FIFO 4, queue 2             20
+report-summaries           k-induction, depth 4     FIFO 4, queue 2             22
 =========================  =======================  ==========================  ========
 
-8.1 No cell lost or duplicated
-------------------------------
+8.1 Detector chain
+------------------
 
 ``make formal-no-loss`` proves at N = 8 that every cell 0 to L-1 of a sweep
 read from the bank yields exactly one decision on the ``dec_*`` port, in
@@ -422,6 +423,20 @@ both interfaces are registered outputs, so the assume-guarantee argument
 holds by induction over time. Both proofs assume that the configuration
 changes only while no cell is in flight, which the shadow registers
 guarantee.
+
+``make formal-detector-level`` proves at N = 8 that every slot beat of every
+sweep carries its own cell's range and level. A bank read picked at random
+is followed to the slot beat 9 cycles later, which the schedule proof shows
+to be the beat of the cell read. That beat must carry the read address as
+its range and the level that the converter gave for the read data. Where the
+data is zero or a power of two 2^i, the level must also be exactly i
+(i x 1024 in Q6.10), which keeps the converter in the proof. Its accuracy
+on other data is measured by ``make test-log2``. The proof is a k-induction
+of depth 24 on the schedule harness, with the same auxiliary invariants on
+the sequencer state, tick, phase and window positions. The converter's
+chord table is mapped to logic first. Induction leaves the contents of a
+memory free, so the step would otherwise start from states that hold
+another table.
 
 8.2 Ingest
 ----------
@@ -463,6 +478,9 @@ Cover task                 Reached
 =========================  ===================================================
 detector-schedule-cover    First and second slot beat of a sweep
 detector-pipeline-cover    Two decisions, and a last decision in ACCAD mode
+detector-level-cover       A checked slot beat in a second sweep, at the
+                           first row of a second sweep, and at the last row
+                           of a sweep
 ingest-cover               A full 8-cell sweep written, its last cell read
                            back, a second sweep integrated, saturation, one
                            bank detected while the other integrates
@@ -472,19 +490,25 @@ report-cover               A full detection FIFO, a drop, a full summary
                            sweeps merged into it
 =========================  ===================================================
 
+The level cover checks cycle 320 alone, with the bank data tied to zero,
+because checking every cycle up to it takes longer than the time-out. A
+second sweep of L = 24 reaches its first slot beat at cycle 313 at the
+earliest.
+
 8.5 Assertions in simulation
 ----------------------------
 
 Every property is also written as a concurrent assertion in the bound
-checkers ``pk_ing_formal_chk``, ``pk_rpt_formal_chk`` and
-``pk_cfar_formal_chk``, which run in every top-level case in both
+checkers ``pk_ing_formal_chk``, ``pk_win_level_chk``, ``pk_rpt_formal_chk``
+and ``pk_cfar_formal_chk``, which run in every top-level case in both
 simulators. Yosys takes only immediate assertions, so the harness and the
 checker are two writings of each property under the same name. In the
 report checker ``a_det_beats`` stands for the harness's ``a_det_beat0`` to
 ``a_det_beat2``, and ``a_sum_fields`` for ``a_sum_drops``, ``a_sum_flags``,
 ``a_sum_own_flags``, ``a_sum_time`` and ``a_merged_flags``, because the
 checker compares every record with its expected queue rather than one
-picked record.
+picked record. In the same way ``a_cut_level`` and ``a_cut_exact`` of
+``pk_win_level_chk`` check every slot beat rather than one picked read.
 
 8.6 Plot extractor
 ------------------
@@ -695,7 +719,57 @@ c_plx_irq_set                  plx_irq                 ``irq`` asserted
 c_plx_irq_clear                plx_irq                 ``irq`` deasserted
 =============================  ======================  ===========================
 
-9.6 Requests in one cycle
+9.6 Random scenes
+-----------------
+
+Six cases are constrained random scenes written by
+``dv/model/plxmodel/random_scenes.py``, each on its own fixed seed and each
+run in ``make test-plx`` like the named cases. Targets move in range over a
+span of sweeps with a beam-shaped level in azimuth, some with several
+humps in range or a fade of a few sweeps, among random single-cell
+clutter. Fields that the extractor ignores (mode, depth, the other summary
+flags, lost and dropped counts) are random in every record. Records follow
+the detector's slots of 8 cycles a cell, and every sweep is followed by
+3 PLOT_MAX + 160 cycles for its pass and a flush. A record whose pass
+closes plots waits until the sink has taken every earlier plot, so the
+close queue never fills while the sink is open. Between some sweeps the
+scenes read STATUS, the input, sweep, drop and capacity counters and the
+settled IRQ_STATUS bits. The themes are given in the table below.
+
+=====================  ========  ===================================================
+Case                   PLOT_MAX  Stimulus
+=====================  ========  ===================================================
+plx_random_dense       256       25 to 40 small crowded targets and clutter, random
+                                 legal configuration, merges, splits and cuts
+plx_random_extended    256       Long targets with valleys and bands of clutter,
+                                 EXT_R of 6 to 48 cells and EXT_AZ of 3 to 20 sweeps
+plx_random_capacity    8         12 to 24 targets and dense clutter, so that runs
+                                 are lost at PLOT_MAX
+plx_random_config      256       Legal and refused writes of every configuration
+                                 register between sweeps, and some inside sweeps
+plx_random_errors      256       Malformed records, level, range and sequence
+                                 errors, sequence gaps and a wrap, a sector scan
+                                 through azimuth 0, OVERFLOW and MERGED summaries,
+                                 missing summaries, FLUSH and ENABLE writes inside
+                                 and between sweeps, and a detector that stops
+                                 inside a sweep until it stalls
+plx_random_stall       8         A sink ready percentage of 10 to 95 and one full
+                                 stall over 8 to 20 sweeps that fills the close
+                                 queue
+=====================  ========  ===================================================
+
+The stall theme keeps MIN_CELLS and MIN_SWEEPS at 1, because the
+specification does not say whether the report path discards a rejected plot
+while it holds two plots for a stalled sink. ``make plx-soak`` runs every
+theme on further seeds (``PLX_SOAK_SEEDS``, 20 by default, from
+``PLX_SOAK_FIRST``) in both simulators and lists each failing theme and
+seed. It is not part of ``make check`` and is run before a release. A seed
+that fails there is kept as a case named after its theme and seed (for
+example ``plx_random_errors_s8``), which ``make test-plx`` runs with the
+named cases. The kept seeds stay out of ``make coverage-plx``, where any
+failing run fails the target, until they pass.
+
+9.7 Requests in one cycle
 -------------------------
 
 The rows of the concurrent request table of the Plot Extractor Interface
@@ -725,8 +799,6 @@ c_plx_start_cfg_write          plx_start_write         Configuration write in th
                                                        start cycle
 c_plx_start_enable_write       plx_start_enable        ENABLE write in the start
                                                        cycle
-c_plx_flush_pass_end           plx_flush_pass_end      FLUSH written as a pass ends
-                                                       with a sweep waiting
 c_plx_flush_end_write          plx_same_cycle          FLUSH written as a flush
                                                        ends
 c_plx_stall_beat               plx_stall_beat          Beat accepted as the open
@@ -764,13 +836,18 @@ A drop and the next queued close                    plx_close_queue_full   Lost 
 In ``plx_start_write`` each of GAP_R, SPLIT_DROP, MIN_CELLS, EXT_AZ and
 GAP_AZ is written once at each of the three offsets, and a model test
 checks that taking any of these writes on the other side of its start
-changes the plots or the counters. ``plx_flush_pass_end`` writes FLUSH at
-every cycle from 1 to 48 cycles after a start, one write per sweep, and
-fails while the RTL starts the waiting sweep in the cycle the pass ends (see
-dv/plx/known_failures.txt). Its records are the same in either order, so
-only the assertion sees the fault. ``a_flush_first`` holds in every other
-run of ``make test-plx`` on ``tb_plx``. The chained runs on ``tb_chain`` do
-not carry these assertions.
+changes the plots or the counters.
+
+``plx_flush_pass_end`` writes FLUSH once per sweep, each time one cycle
+later, from 8 to 55 cycles after the summary of the sweep is accepted, so
+that one write meets the end of its pass. It fails while the RTL starts the
+waiting sweep in the cycle the pass ends (see dv/plx/known_failures.txt).
+Its records are the same in either order, so only the assertion sees the
+fault. Until it passes, it runs in ``make test-plx`` alone, with the kept
+seeds, so its cover point ``c_plx_flush_pass_end`` is bound but not counted
+by ``make coverage-plx``. ``a_flush_first`` holds in every other run of
+``make test-plx`` on ``tb_plx``. The chained runs on ``tb_chain`` do not
+carry these assertions.
 
 ``plx_irq_clear_flush`` follows each of three flushes with a train of
 FLUSH_DONE clears, the trains one cycle apart, so that one clear meets the

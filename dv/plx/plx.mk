@@ -36,13 +36,17 @@ PLX_RANDOM_CASES ?= plx_sticky_cut plx_merge_late
 PLX_SINK_CASES   ?= plx_extended_targets plx_split_pair plx_overflow_merged
 PLX_SINK_PCT     ?= 60
 PLX_CHAIN_CASES  ?= smoke_ca ca_family
+# The random themes run in PLX_CASES. Seeds kept from soak runs run in
+# test-plx alone, because coverage-plx fails on any failing run.
+PLX_RAND_THEMES  ?= $(shell $(PYTHON) $(PLX_GEN) themes)
+PLX_KEPT_CASES   ?= $(shell $(PYTHON) $(PLX_GEN) kept)
 
 PLX_SOURCES := $(wildcard $(PLX_TB_DIR)/*.sv $(PLX_TB_DIR)/*.f dv/plx/checkers/*.sv \
                rtl/plx/*.v rtl/plx/*/*.v rtl/common/*.v rtl/include/*.vh) $(wildcard $(PLX_RTL_F))
 PLX_CHAIN_SOURCES := $(PLX_SOURCES) $(wildcard rtl/*.v rtl/*/*.v dv/checkers/*.sv) $(CFAR_RTL_F)
 PLX_MODEL   := $(wildcard dv/model/*.py dv/model/plxmodel/*.py dv/model/pkmodel/*.py)
 
-.PHONY: test-plx test-plx-build test-plx-case plx-one plx-cases plx-build
+.PHONY: test-plx test-plx-build test-plx-case plx-one plx-cases plx-build plx-soak
 
 # -----------------------------------------------------------------------------
 # Builds and cases
@@ -76,7 +80,8 @@ $(PLX_CHAIN_DIR)/%.stamp: $(PLX_MODEL)
 
 # The case lists are expanded only here, so that runs of single cases do not
 # call the generators.
-plx_all_cases = $(sort $(PLX_CASES) $(PLX_SINK_CASES) $(PLX_RESET_CASES) $(PLX_RANDOM_CASES))
+plx_all_cases = $(sort $(PLX_CASES) $(PLX_KEPT_CASES) $(PLX_SINK_CASES) $(PLX_RESET_CASES) \
+                      $(PLX_RANDOM_CASES))
 
 plx-cases:
 	@$(if $(strip $(PLX_CASES)),,echo "plx-cases: no plot extractor cases from $(PLX_GEN)"; exit 1;) \
@@ -161,7 +166,7 @@ test-plx: plx-build
 	runs=$(PLX_OUT)/runs.txt; results=$(PLX_OUT)/results.txt; \
 	: >$$runs; \
 	for s in $(PLX_SIMS); do \
-	    for c in $(PLX_CASES); do echo "PLX_SIM=$$s PLX_TEST=case PLX_CASE=$$c PLX_INIT=" >>$$runs; done; \
+	    for c in $(PLX_CASES) $(PLX_KEPT_CASES); do echo "PLX_SIM=$$s PLX_TEST=case PLX_CASE=$$c PLX_INIT=" >>$$runs; done; \
 	    for c in $(PLX_SINK_CASES); do echo "PLX_SIM=$$s PLX_TEST=case PLX_CASE=$$c PLX_INIT= PLX_SINK=$(PLX_SINK_PCT)" >>$$runs; done; \
 	    for c in $(PLX_RESET_CASES); do echo "PLX_SIM=$$s PLX_TEST=reset PLX_CASE=$$c PLX_INIT=" >>$$runs; done; \
 	    for c in $(PLX_RANDOM_CASES); do echo "PLX_SIM=$$s PLX_TEST=case PLX_CASE=$$c PLX_INIT=_random" >>$$runs; done; \
@@ -172,8 +177,8 @@ test-plx: plx-build
 	cat $$results; \
 	total=$$(wc -l <$$runs); passed=$$(grep -c '^PASS ' $$results); \
 	status=0; \
-	ran=$$(grep -c -E '^(PASS|FAIL) ' $$results); \
-	[ $$ran -eq $$total ] || { echo "test-plx: $$ran results for $$total runs"; status=1; }; \
+	verdicts=$$(grep -c '^\(PASS\|FAIL\) ' $$results); \
+	[ $$verdicts -eq $$total ] || { echo "test-plx: $$verdicts results for $$total runs"; status=1; }; \
 	known=$$(grep -v '^#' $(PLX_KNOWN) | awk 'NF { print $$1 }'); \
 	for c in $$(awk '$$1 == "FAIL" { print $$4 }' $$results | sort -u); do \
 	    if echo "$$known" | grep -qx "$$c"; then \
@@ -183,7 +188,7 @@ test-plx: plx-build
 	    fi; \
 	done; \
 	for c in $$known; do \
-	    if awk -v c=$$c '($$1 == "PASS" || $$1 == "FAIL") && $$4 == c' $$results | grep -q . && \
+	    if awk -v c=$$c '$$1 ~ /^(PASS|FAIL)$$/ && $$4 == c' $$results | grep -q . && \
 	        ! awk -v c=$$c '$$4 == c && $$1 == "FAIL"' $$results | grep -q .; then \
 	        echo "listed as a known failure but passes: $$c"; status=1; \
 	    fi; \
@@ -296,3 +301,43 @@ perf-plx: $(foreach l,$(PLX_PERF_LENGTHS),$(PLX_PERF_DIR)/cases/$(l).stamp) \
 	            exit status }' $$log || failed=1; \
 	done; \
 	[ $$failed -eq 0 ]
+
+# -----------------------------------------------------------------------------
+# Further seeds of every random scene
+# -----------------------------------------------------------------------------
+# make plx-soak [PLX_SOAK_SEEDS=20] [PLX_SOAK_FIRST=1] [PLX_SIMS=...]
+# Runs each theme of PLX_RAND_THEMES on the seeds PLX_SOAK_FIRST onwards,
+# outside check, and lists every failing theme and seed. A failing seed is
+# kept as a named case before it is reported as a known failure.
+PLX_SOAK_SEEDS ?= 20
+PLX_SOAK_FIRST ?= 1
+PLX_SOAK_OUT   := $(PLX_OUT)/soak
+
+plx-soak:
+	$(plx_check_sim)
+	@$(if $(strip $(PLX_RAND_THEMES)),,echo "plx-soak: no random themes from $(PLX_GEN)"; exit 1;) \
+	mkdir -p $(PLX_SOAK_OUT)/cases $(PLX_SOAK_OUT)/logs; \
+	runs=$(PLX_SOAK_OUT)/runs.txt; results=$(PLX_SOAK_OUT)/results.txt; \
+	: >$$runs; \
+	for t in $(PLX_RAND_THEMES); do \
+	    for k in $$(seq $(PLX_SOAK_FIRST) $$(( $(PLX_SOAK_FIRST) + $(PLX_SOAK_SEEDS) - 1 ))); do \
+	        name=$${t}_s$$k; \
+	        rm -rf $(PLX_SOAK_OUT)/cases/$$name; \
+	        $(PYTHON) $(PLX_GEN) $$t $(PLX_SOAK_OUT)/cases/$$name --seed $$k \
+	            || { echo "plx-soak: $$t seed $$k not generated"; exit 1; }; \
+	        for s in $(PLX_SIMS); do echo "PLX_SIM=$$s PLX_TEST=case PLX_CASE=$$name" >>$$runs; done; \
+	    done; \
+	done; \
+	sizes=$$(awk '$$1 == "plot_max" { print $$2 }' $(PLX_SOAK_OUT)/cases/*/params.txt | sort -u); \
+	$(if $(plx_vl),$(plx_sub) -j $(PLX_JOBS) $$(for p in $$sizes; do echo $(PLX_OUT)/vl_p$$p/Vtb_plx; done) || exit 1;) \
+	xargs -P $(PLX_JOBS) -L 1 $(plx_sub) -s plx-one PLX_CASE_DIR=$(PLX_SOAK_OUT)/cases \
+	    PLX_LOG_DIR=$(PLX_SOAK_OUT)/logs <$$runs >$$results 2>$(PLX_SOAK_OUT)/xargs.err; \
+	total=$$(wc -l <$$runs); passed=$$(grep -c '^PASS ' $$results); \
+	grep -v '^PASS \|^    ' $$results; \
+	status=0; \
+	[ $$(grep -c '^\(PASS\|FAIL\) ' $$results) -eq $$total ] || { echo "plx-soak: results missing for some of $$total runs"; status=1; }; \
+	for c in $$(awk '$$1 == "FAIL" { print $$4 }' $$results | sort -u); do \
+	    echo "plx-soak: failing theme and seed: $${c%_s*} seed $${c##*_s}"; status=1; \
+	done; \
+	echo "plx-soak: $$passed of $$total runs passed, logs in $(PLX_SOAK_OUT)/logs"; \
+	exit $$status
