@@ -23,10 +23,10 @@ def main():
     parser.add_argument("--seed", type=int, help="seed of a random scene, in place of its own")
     args = parser.parse_args()
     if args.name == "list":
-        print("\n".join(sorted(set(SCENES) - set(random_scenes.KEPT))))
+        print("\n".join(sorted(set(SCENES) - set(random_scenes.KEPT) - set(scenes.FAILING))))
         return 0
     if args.name == "kept":
-        print("\n".join(sorted(random_scenes.KEPT)))
+        print("\n".join(sorted(set(random_scenes.KEPT) | set(scenes.FAILING))))
         return 0
     if args.name == "themes":
         print("\n".join(random_scenes.THEMES))

@@ -36,8 +36,9 @@ PLX_RANDOM_CASES ?= plx_sticky_cut plx_merge_late
 PLX_SINK_CASES   ?= plx_extended_targets plx_split_pair plx_overflow_merged
 PLX_SINK_PCT     ?= 60
 PLX_CHAIN_CASES  ?= smoke_ca ca_family
-# The random themes run in PLX_CASES. Seeds kept from soak runs run in
-# test-plx alone, because coverage-plx fails on any failing run.
+# The random themes run in PLX_CASES. Seeds kept from soak runs and named
+# cases that fail run in test-plx alone, because coverage-plx fails on any
+# failing run.
 PLX_RAND_THEMES  ?= $(shell $(PYTHON) $(PLX_GEN) themes)
 PLX_KEPT_CASES   ?= $(shell $(PYTHON) $(PLX_GEN) kept)
 
