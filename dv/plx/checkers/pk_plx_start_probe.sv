@@ -1,5 +1,5 @@
 // =============================================================================
-// pk_plx_start_probe.sv : sweep start strobe and sampled configuration
+// pk_plx_start_probe.sv : sweep sequencer strobes and sampled configuration
 // =============================================================================
 
 module pk_plx_start_probe (
