@@ -9,10 +9,11 @@ keeps every plot record the block sends and the counters.
 
 The plot sink is either open, when the report path is taken to empty the
 close queue before the next close, or stalled. While it is stalled the
-report path holds REPORT_HELD qualified plots and still discards rejected
-ones, so the close queue fills and later closes are dropped. This is exact
-only when the closes are far enough apart for the report path to have
-taken every plot it can, which the scenes that stall the sink arrange.
+report path holds REPORT_HELD qualified plots and then takes no plot from
+the queue, not even one that it would reject, so the close queue fills and
+later closes are dropped. This is exact only when the closes are far
+enough apart for the report path to have taken every plot it can, which
+the scenes that stall the sink arrange.
 """
 from copy import copy
 from dataclasses import dataclass, field
@@ -596,11 +597,11 @@ class Extractor:
     def _report(self):
         """Take plots from the close queue as far as the sink allows."""
         while self.queue:
+            if self.sink_stalled and self.held >= REPORT_HELD:
+                return
             plot, lost, min_cells, min_sweeps = self.queue[0]
             spanned = (plot.last - plot.first) % SEQ_MOD + 1
             qualified = plot.count >= min_cells and spanned >= min_sweeps
-            if qualified and self.sink_stalled and self.held >= REPORT_HELD:
-                return
             self.queue.pop(0)
             lost += self.lost_carried
             if not qualified:
