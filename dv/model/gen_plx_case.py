@@ -8,11 +8,12 @@ import sys
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
-from plxmodel import random_scenes, scenes  # noqa: E402
+from plxmodel import random_scenes, scenes, scenes_spec  # noqa: E402
 from plxmodel.casefile import scene_folder  # noqa: E402
 
 
 SCENES = dict(scenes.SCENES)
+SCENES.update(scenes_spec.SCENES)
 SCENES.update(random_scenes.SCENES)
 
 

@@ -1,0 +1,71 @@
+# =============================================================================
+# scenes_spec.py : scenes for the report path hold and merge room
+# =============================================================================
+from .model import REPORT_HELD
+from .records import StreamBuilder
+from .scenes import (DRAIN_GAP, PlxScene, empties, lead_in, pace, queue_sweeps,
+                     settings, spots)
+
+# -----------------------------------------------------------------------------
+# Seeds
+# -----------------------------------------------------------------------------
+SEEDS = {
+    "plx_spec_rejected_held": 7301,
+    "plx_spec_merge_room":    7302,
+}
+
+
+# -----------------------------------------------------------------------------
+# Report path holding two plots
+# -----------------------------------------------------------------------------
+def plx_spec_rejected_held(seed=SEEDS["plx_spec_rejected_held"], plot_max=8):
+    """Rejected closes into a stalled sink, with one and with two plots held.
+
+    Plots of two cells qualify at MIN_CELLS 2 and plots of one cell do not.
+    The first rejected plot closes while one plot is held, so it is taken
+    and discarded. The second closes while two are held, so it keeps its
+    queue entry until the sink is released, and the queue is full one close
+    earlier than it would be without it.
+    """
+    build = StreamBuilder(seq=1, azimuth=0x1800, cells=1024)
+    lead_in(build)
+    stall = len(build.records)
+    queue_sweeps(build, 1, 100, width=2)
+    queue_sweeps(build, 1, 110, width=1)
+    queue_sweeps(build, 1, 120, width=2)
+    queue_sweeps(build, 1, 130, width=1)
+    queue_sweeps(build, plot_max + 2, 140, width=2)
+    release = len(build.records)
+    queue_sweeps(build, 2, 700, width=2)
+    empties(build, 3, 16)
+    records = pace(build.records, gap=DRAIN_GAP)
+    events = [(stall, None, "SINK", 1), (release, None, "SINK", 0)]
+    return PlxScene("plx_spec_rejected_held", seed, records,
+                    settings(GAP_AZ=0, MIN_CELLS=2), events=events,
+                    plot_max=plot_max, params={"report_held": REPORT_HELD})
+
+
+# -----------------------------------------------------------------------------
+# Room freed by a merge
+# -----------------------------------------------------------------------------
+def plx_spec_merge_room(seed=SEEDS["plx_spec_merge_room"], plot_max=8):
+    """PLOT_MAX plots open, two of which merge in the next pass.
+
+    A new target below the pair comes before the merge in the stream and is
+    lost to PLOT_FULL. A new target above the pair starts a plot in the room
+    that the merge freed.
+    """
+    build = StreamBuilder(seq=70, azimuth=0x1900, cells=1024)
+    lead_in(build)
+    pair = spots([100, 104])
+    others = spots(range(200, 200 + 40 * (plot_max - 2), 40))
+    joined = spots(range(100, 105), 4.0)
+    build.sweep(pair + others).advance(16)
+    build.sweep(spots([50]) + joined + others + spots([900])).advance(16)
+    build.sweep(joined + others + spots([900])).advance(16)
+    empties(build, 4, 16)
+    return PlxScene("plx_spec_merge_room", seed, build.records,
+                    settings(GAP_R=1, GAP_AZ=2), plot_max=plot_max)
+
+
+SCENES = {name: globals()[name] for name in SEEDS}
