@@ -703,11 +703,13 @@ def plx_random_errors(seed=SEEDS["plx_random_errors"]):
 # -----------------------------------------------------------------------------
 # Sink backpressure
 # -----------------------------------------------------------------------------
-def plx_random_stall(seed=SEEDS["plx_random_stall"], plot_max=8):
+def plx_random_stall(seed=SEEDS["plx_random_stall"], plot_max=8, qualify_all=False):
     """A random sink ready percentage and one full stall that fills the queue.
 
-    Every plot qualifies, so the report path never has a rejected plot to
-    discard while the sink holds it.
+    MIN_CELLS and MIN_SWEEPS are drawn as in the other themes, so rejected
+    plots meet the report path both while it holds fewer than two plots and
+    while it holds two. qualify_all keeps both at 1, as the seeds kept
+    before that draw were run.
     """
     rng = random.Random(seed)
     sweeps = rng.randint(50, 70)
@@ -715,7 +717,8 @@ def plx_random_stall(seed=SEEDS["plx_random_stall"], plot_max=8):
     ready = rng.choice((10, 25, 40, 60, 80, 95))
     stream = Stream(rng, cells, rng.randrange(1 << 16), circular(rng, sweeps + 32),
                     plot_max=plot_max, ready_pct=ready)
-    fields = random_fields(rng, GAP_AZ=rng.randint(0, 2), MIN_CELLS=1, MIN_SWEEPS=1)
+    fixed = {"MIN_CELLS": 1, "MIN_SWEEPS": 1} if qualify_all else {}
+    fields = random_fields(rng, GAP_AZ=rng.randint(0, 2), **fixed)
     tracks = [track(rng, cells, sweeps, (1, 5), (1, 10), (0.5, 5.0), speed=0.5)
               for _ in range(rng.randint(8, 16))]
     first = rng.randint(5, sweeps // 2)
@@ -755,16 +758,16 @@ KEPT = {
     "plx_random_capacity_s32": ("plx_random_capacity", 32),
     "plx_random_config_s35":   ("plx_random_config", 35),
     "plx_random_errors_s23":   ("plx_random_errors", 23),
-    "plx_random_stall_s22":    ("plx_random_stall", 22),
-    "plx_random_stall_s32":    ("plx_random_stall", 32),
-    "plx_random_stall_s36":    ("plx_random_stall", 36),
-    "plx_random_stall_s39":    ("plx_random_stall", 39),
+    "plx_random_stall_s22":    ("plx_random_stall", 22, {"qualify_all": True}),
+    "plx_random_stall_s32":    ("plx_random_stall", 32, {"qualify_all": True}),
+    "plx_random_stall_s36":    ("plx_random_stall", 36, {"qualify_all": True}),
+    "plx_random_stall_s39":    ("plx_random_stall", 39, {"qualify_all": True}),
 }
 
 
-def kept(name, theme, seed):
+def kept(name, theme, seed, options=None):
     def scene(seed=seed):
-        out = globals()[theme](seed)
+        out = globals()[theme](seed, **(options or {}))
         out.name = name
         return out
     return scene
