@@ -1,6 +1,7 @@
 # =============================================================================
 # scenes_spec.py : scenes for the report path hold and merge room
 # =============================================================================
+from . import regs
 from .model import REPORT_HELD
 from .records import StreamBuilder
 from .scenes import (DRAIN_GAP, PlxScene, empties, lead_in, pace, queue_sweeps,
@@ -12,6 +13,7 @@ from .scenes import (DRAIN_GAP, PlxScene, empties, lead_in, pace, queue_sweeps,
 SEEDS = {
     "plx_spec_rejected_held": 7301,
     "plx_spec_merge_room":    7302,
+    "plx_spec_input_full":    7303,
 }
 
 
@@ -66,6 +68,37 @@ def plx_spec_merge_room(seed=SEEDS["plx_spec_merge_room"], plot_max=8):
     empties(build, 4, 16)
     return PlxScene("plx_spec_merge_room", seed, build.records,
                     settings(GAP_R=1, GAP_AZ=2), plot_max=plot_max)
+
+
+# -----------------------------------------------------------------------------
+# Input FIFO full
+# -----------------------------------------------------------------------------
+def plx_spec_input_full(seed=SEEDS["plx_spec_input_full"], plot_max=256, opened=250,
+                        burst=200):
+    """A source faster than pk_cfar fills the input FIFO during a hold.
+
+    An empty sweep ages `opened` plots, a FLUSH written during its pass
+    follows it, and the next sweep's records are offered back to back
+    meanwhile, so s_axis_tready falls once the FIFO is full. The empty
+    sweeps after it wait until the flushed plots have left, because the
+    model empties the close queue at once.
+    """
+    build = StreamBuilder(seq=300, azimuth=0x1A00, cells=4096)
+    lead_in(build)
+    build.sweep(spots(range(1000, 1000 + 4 * opened, 4))).advance(16)
+    build.sweep([]).advance(16)
+    held = len(build.records) - 1
+    build.records[held].cycle = 5000
+    following = len(build.records)
+    build.sweep(spots(range(100, 100 + 4 * burst, 4))).advance(16)
+    build.records[following].cycle = 5060
+    drained = len(build.records)
+    empties(build, 2, 16)
+    build.records[drained].cycle = 5060 + 32 * opened
+    events = [(following, "c5030", "CTRL", regs.CTRL_ENABLE | regs.CTRL_FLUSH)]
+    return PlxScene("plx_spec_input_full", seed, build.records, settings(GAP_AZ=2),
+                    events=events, plot_max=plot_max,
+                    params={"tready_may_fall": 1})
 
 
 SCENES = {name: globals()[name] for name in SEEDS}
