@@ -170,6 +170,26 @@ reset. The FIFO holds every record that ``pk_cfar`` can send while a pass
 ends and a flush runs, so with ``pk_cfar`` as the source ``s_axis_tready``
 never falls, whatever the data and whatever the plot sink does.
 
+A record waits from the cycle in which its ``s_axis_tlast`` beat is accepted
+until the run builder takes it. At most PLX_IN_DEPTH + 4 records wait, with
+PLX_IN_DEPTH given in the table below. ``s_axis_tready`` falls in the second
+cycle after the ``s_axis_tlast`` beat of the record that brings the waiting
+records to that number, so one more beat can be accepted first, and it rises
+again once a record has been taken. A source faster than ``pk_cfar`` can
+therefore send PLX_IN_DEPTH + 4 records ahead of the extractor without a
+stall.
+
+==========  ============
+PLOT_MAX    PLX_IN_DEPTH
+==========  ============
+8, 16       32
+32 .. 128   64
+256         128
+512         256
+1,024       512
+2,048       1,024
+==========  ============
+
 4 Plot formation
 ================
 
@@ -275,6 +295,16 @@ plot alone, and the lower plot ages. The two merge only in a later sweep in
 which a run touches both while the lower plot is still open. This late merge
 is the specified behaviour.
 
+A pass ends at most 1.5 D + 3 P + 5 R + 32 cycles after the later of its
+sweep's start and the sweep's end at the input, where D is the number of
+detections of the sweep, R the number of its runs and P the number of plots
+open at its start (at most PLOT_MAX). The sweep's end at the input is the
+cycle in which the ``s_axis_tlast`` beat of the record that ends it is
+accepted, or for a stalled sweep the stall (Section 6.3). A sweep with no
+detections ends its pass within 2 P + 32 cycles. The factor on D is above 1
+because the input FIFO is not read in a cycle in which a record of the next
+sweep is written.
+
 4.5 Rules within one component
 ------------------------------
 
@@ -345,8 +375,11 @@ the valley flag and level are not updated.
 At most PLOT_MAX plots are open. A component that needs a new plot (rule 7)
 while PLOT_MAX are open loses its runs, adds one to CNT_PLOT_FULL and raises
 IRQ_STATUS.PLOT_FULL. Plots that close in the pass before the component's end
-free their room first, so rules 3 and 5 never lose runs. Closed plots waiting
-for the report path do not count.
+free their room first, so rules 3 and 5 never lose runs. A merge (rule 4)
+frees the room of all its plots but one in the same way, so a component that
+ends after it in the same pass can start a plot there. Room freed by a close
+or a merge later in the stream comes too late for an earlier component.
+Closed plots waiting for the report path do not count.
 
 5 Close and report
 ==================
@@ -362,6 +395,10 @@ Closed plots wait in a close queue of PLOT_MAX entries. The report path holds
 at most two plots more, one whose record is being computed and one whose
 beats are being sent. A queue entry stays in use until the report path has
 taken the plot's sums and the plot's storage has been released to the pass.
+The report path takes the plot at the head of the queue only while it holds
+fewer than two plots, and this applies to a plot that it will reject as
+well. A rejected plot therefore keeps its entry while a stalled sink holds
+two plots, and a later close can be dropped for want of that entry.
 A plot that closes while the queue is full is dropped, counted in
 CNT_DROPPED and raises IRQ_STATUS.DROPPED. Nothing in the pass waits for the
 sink.
