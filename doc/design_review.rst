@@ -144,7 +144,9 @@ than as the full closure of touching runs and plots, and the azimuth extent
 is tested on each plot before it merges. Both changes, and the specification
 as a whole, were reviewed again in the same way. Rows X7 to X18 give the
 result, and the specification and design description apply their fixes.
-The cases named for them are planned and have not yet run.
+The cases named for them are planned and have not yet run. Rows X19 to X21
+are gaps in the specification that were found when random scenes were
+written from it, and the specification now settles each.
 
 .. list-table::
    :header-rows: 1
@@ -364,6 +366,42 @@ The cases named for them are planned and have not yet run.
        sink checking the length discards the first record after the reset
        with it.
      - ``plx_reset_midsweep``, with the reset inside a record
+   * - X19
+     - Sink stalled, the report path holding two plots, MIN_CELLS = 2. A
+       one-cell plot closes, then PLOT_MAX plots that qualify. The
+       specification did not say whether the report path takes the rejected
+       plot from the queue while it holds two. The model discarded it at
+       once and the RTL left it queued, so the RTL dropped one close more
+       and the next reported plot carried a lost count one higher.
+     - Low
+     - The report path takes no plot from the queue while it holds two,
+       whether it would report or reject it (interface specification, Section
+       5.1). This is the
+       RTL's behaviour, which needs no verdict before the store read, and
+       the model was changed to match.
+     - ``plx_spec_rejected_held``, and ``plx_random_stall`` with MIN_CELLS
+       and MIN_SWEEPS drawn above 1
+   * - X20
+     - PLOT_MAX plots open. In one pass a run merges two plots and a later
+       run needs a new plot. Section 4.7 of the interface specification
+       named only closes as freeing room.
+     - Low
+     - A merge frees the room of its plots but one for every component that
+       ends after it in the same pass, as the model and the RTL already
+       did. Room freed later in the stream does not help an earlier
+       component.
+     - ``plx_spec_merge_room``
+   * - X21
+     - No pass duration and no input FIFO depth were given, so a test could
+       time a write after a sweep only by polling STATUS, and a source
+       faster than ``pk_cfar`` could not tell when ``s_axis_tready`` falls.
+     - Low
+     - The interface specification bounds the pass by 1.5 D + 3 P + 5 R +
+       32 cycles from the later of the sweep's start and its end at the
+       input (Section 4.4), and gives PLX_IN_DEPTH + 4 waiting records and
+       the cycle in which ``s_axis_tready`` falls (Section 3.5).
+     - ``plx_spec_input_full``. The pass bound is measured, not checked by
+       a target (Papakura-CFAR Test Plan, Section 9.7)
 
 The review also noted that a plot closed by azimuth split keeps the sweeps
 from its valley up to the sweep before the rise, which biases its centroids

@@ -755,12 +755,12 @@ plx_random_errors      256       Malformed records, level, range and sequence
                                  inside a sweep until it stalls
 plx_random_stall       8         A sink ready percentage of 10 to 95 and one full
                                  stall over 8 to 20 sweeps that fills the close
-                                 queue
+                                 queue, with rejected plots behind the held ones
 =====================  ========  ===================================================
 
-The stall theme keeps MIN_CELLS and MIN_SWEEPS at 1, because the
-specification does not say whether the report path discards a rejected plot
-while it holds two plots for a stalled sink. ``make plx-soak`` runs every
+The stall theme draws MIN_CELLS and MIN_SWEEPS like the other themes. Its
+seeds kept before that draw (``plx_random_stall_s22``, ``_s32``, ``_s36`` and
+``_s39``) still run with both at 1, as they failed. ``make plx-soak`` runs every
 theme on further seeds (``PLX_SOAK_SEEDS``, 20 by default, from
 ``PLX_SOAK_FIRST``) in both simulators and lists each failing theme and
 seed. It is not part of ``make check`` and is run before a release. A seed
@@ -768,3 +768,38 @@ that fails there is kept as a case named after its theme and seed (for
 example ``plx_random_errors_s8``), which ``make test-plx`` runs with the
 named cases. The kept seeds stay out of ``make coverage-plx``, where any
 failing run fails the target, until they pass.
+
+9.7 Report path, capacity and input timing
+------------------------------------------
+
+Three named cases check rules of the Plot Extractor Interface Specification
+that the random scenes reach only by chance. They are given in the table
+below and run in ``make test-plx`` on both simulators.
+
+=========================  ===============================  ===============================
+Case                       Stimulus                         Expected
+=========================  ===============================  ===============================
+plx_spec_rejected_held     PLOT_MAX 8, MIN_CELLS 2, sink    The first rejected plot is
+                           stalled. One close per sweep:    discarded at once. The second
+                           a reported plot, a rejected      keeps a queue entry, so 7
+                           one, a reported one, a           reported plots are queued, 2
+                           rejected one and 10 reported     are dropped, and the first
+                           ones, then the sink released     plot after the release carries
+                                                            a lost count of 2 (Section 5.1)
+plx_spec_merge_room        PLOT_MAX 8 open, two of them     The plot below is lost to
+                           merged by one run in the next    PLOT_FULL and the plot above
+                           sweep, with a new target below   starts in the room of the
+                           the pair and one above it        merge (Section 4.7)
+plx_spec_input_full        PLOT_MAX 256. A pass that ages   ``s_axis_tready`` falls after
+                           250 plots and a flush, while     132 records of the waiting
+                           the next sweep's 200 records     sweep and one beat more, and
+                           are offered back to back         no record is lost (Section
+                                                            3.5)
+=========================  ===============================  ===============================
+
+No target checks the pass bound of Section 4.4, because the testbench does
+not see the runs or the sweep start. It was measured on 1,918 passes: every
+named and random case, the two chained cases of ``make perf-plx``, and
+scenes built to slow the pass (runs that each merge two plots, records
+waiting in the FIFO, plots separated by live boundaries). Every pass ended
+at least 19 cycles within the bound, and none used more than 65% of it.
