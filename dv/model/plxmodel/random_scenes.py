@@ -762,6 +762,8 @@ KEPT = {
     "plx_random_stall_s32":    ("plx_random_stall", 32, {"qualify_all": True}),
     "plx_random_stall_s36":    ("plx_random_stall", 36, {"qualify_all": True}),
     "plx_random_stall_s39":    ("plx_random_stall", 39, {"qualify_all": True}),
+    "plx_random_stall_s42":    ("plx_random_stall", 42),
+    "plx_random_stall_s47":    ("plx_random_stall", 47),
 }
 
 
