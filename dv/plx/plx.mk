@@ -17,6 +17,7 @@ PLX_TB_DIR     := dv/plx/tb
 PLX_RUN        := dv/tb/run_case.sh
 PLX_GEN        ?= dv/model/gen_plx_case.py
 CFAR_GEN       ?= dv/model/gen_case.py
+CHAIN_GEN      ?= dv/model/chain_scenes.py
 PLX_OUT        := $(BUILD_DIR)/plx
 PLX_CASE_DIR   := $(PLX_OUT)/cases
 PLX_CHAIN_DIR  := $(PLX_OUT)/chain_cases
@@ -35,7 +36,13 @@ PLX_RESET_CASES  ?= plx_sticky_cut plx_extended_targets
 PLX_RANDOM_CASES ?= plx_sticky_cut plx_merge_late
 PLX_SINK_CASES   ?= plx_extended_targets plx_split_pair plx_overflow_merged
 PLX_SINK_PCT     ?= 60
-PLX_CHAIN_CASES  ?= smoke_ca ca_family
+# Chained scenes (chain_ names) come from CHAIN_GEN with their own seeds,
+# other chained cases from the detector's generator. Some scenes run again
+# with a slow plot sink.
+PLX_CHAIN_SCENES ?= $(shell $(PYTHON) $(CHAIN_GEN) list)
+PLX_CHAIN_CASES  ?= smoke_ca ca_family $(PLX_CHAIN_SCENES)
+PLX_CHAIN_SINK_CASES ?= chain_extended chain_split_pair chain_dense
+PLX_CHAIN_SINK_PCT   ?= 25
 # The random themes run in PLX_CASES. Seeds kept from soak runs and named
 # cases that fail run in test-plx alone, because coverage-plx fails on any
 # failing run.
@@ -77,7 +84,8 @@ $(PLX_CASE_DIR)/%.stamp: $(PLX_MODEL)
 
 $(PLX_CHAIN_DIR)/%.stamp: $(PLX_MODEL)
 	rm -rf $(PLX_CHAIN_DIR)/$* && mkdir -p $(PLX_CHAIN_DIR)
-	$(PYTHON) $(CFAR_GEN) $* $(PLX_CHAIN_DIR)/$* --seed $(PLX_SEED)
+	$(if $(filter chain_%,$*),$(PYTHON) $(CHAIN_GEN) $* $(PLX_CHAIN_DIR)/$*,$(PYTHON) $(CFAR_GEN) $* \
+	    $(PLX_CHAIN_DIR)/$* --seed $(PLX_SEED))
 	touch $@
 
 # The case lists are expanded only here, so that runs of single cases do not
@@ -173,6 +181,7 @@ test-plx: plx-build
 	    for c in $(PLX_RESET_CASES); do echo "PLX_SIM=$$s PLX_TEST=reset PLX_CASE=$$c PLX_INIT=" >>$$runs; done; \
 	    for c in $(PLX_RANDOM_CASES); do echo "PLX_SIM=$$s PLX_TEST=case PLX_CASE=$$c PLX_INIT=_random" >>$$runs; done; \
 	    for c in $(PLX_CHAIN_CASES); do echo "PLX_SIM=$$s PLX_TEST=chain PLX_CASE=$$c PLX_INIT=" >>$$runs; done; \
+	    for c in $(PLX_CHAIN_SINK_CASES); do echo "PLX_SIM=$$s PLX_TEST=chain PLX_CASE=$$c PLX_INIT= PLX_SINK=$(PLX_CHAIN_SINK_PCT)" >>$$runs; done; \
 	done; \
 	xargs -P $(PLX_JOBS) -L 1 $(MAKE) -f $(firstword $(MAKEFILE_LIST)) --no-print-directory -s plx-one \
 	    <$$runs >$$results 2>$(PLX_OUT)/xargs.err; \
