@@ -35,6 +35,10 @@ SEEDS = {
 }
 
 
+# repetition intervals and range gate in cycles for L = 128
+STAGGER = (1700, 1850, 1600)
+RANGE_GATE = 60
+
 # =============================================================================
 # Scene drawing
 # =============================================================================
@@ -99,6 +103,32 @@ def scan(case, length, tags, clutter, targets, trig=None, integration=1):
         case.group(sweeps, azim=tags[first], trig=kind)
 
 
+def staggered(case, length, tags, clutter, targets, intervals, gate, trig=None):
+    """Send one sweep per tag on a staggered repetition interval.
+
+    Each sweep waits out the dead time left by the previous interval, then
+    takes its trigger ('pulse', 'beat' or None for a missed one) and the
+    range gate before its header.
+    """
+    model = case.model
+    trig = trig or {}
+    dead = 0
+    for index, tag in enumerate(tags):
+        i, q = draw_sweep(case, length, tag, clutter, targets)
+        kind = trig.get(index, "pulse")
+        model.gap(dead)
+        if kind == "pulse":
+            model.trig_pulse()
+            model.gap(gate - 1)
+        else:
+            model.gap(gate)
+        model.header(tag, trig=(kind == "beat"))
+        for k in range(length):
+            model.sample(int(i[k]), int(q[k]), tlast=(k == length - 1))
+        dead = intervals[index % len(intervals)] - gate - 2 * (length + 1)
+        assert dead > 0
+
+
 def tags_from(start, step, count):
     return [(start + k * step) & 0xFFFF for k in range(count)]
 
@@ -147,7 +177,7 @@ def chain_split_pair(seed):
 
 
 def chain_azimuth_wrap(seed):
-    """A target across azimuth 0, missed and beat triggers, GO detection."""
+    """A target across azimuth 0 on staggered triggers, some missed, GO detection."""
     c = Case("chain_azimuth_wrap", seed)
     length = 128
     c.configure(mode=GO, n=16, p=8, g=2, m=1, length=length, scalars=offsets(go=3.0))
@@ -155,7 +185,8 @@ def chain_azimuth_wrap(seed):
     targets = [Target(cell=40, azimuth=0x0000, snr_db=28.0, extent=4, beamwidth=480, swerling=2),
                Target(cell=95, azimuth=0xFE00, snr_db=25.0, extent=2, beamwidth=300, swerling=2)]
     trig = {6: None, 9: "beat", 10: None, 13: "beat"}
-    scan(c, length, tags_from(0xFA00, 0x80, 20), Clutter(), targets, trig=trig)
+    staggered(c, length, tags_from(0xFA00, 0x80, 20), Clutter(), targets, STAGGER, RANGE_GATE,
+              trig=trig)
     return finish(c)
 
 
@@ -211,27 +242,30 @@ def chain_long_target(seed):
 
 
 def chain_dense(seed):
-    """Sweeps of detections in most cells and a full-scale sweep, L = 512.
+    """Sweeps of detections in most cells and a saturated group, L = 512, M = 2.
 
     Every other cell is strong, so runs bridge the gaps and are cut at
     EXT_R, and the detection records arrive at the detector's full rate.
     """
     c = Case("chain_dense", seed)
     length = 512
-    c.configure(mode=OS, n=16, p=8, g=0, kos=8, m=1, length=length,
+    c.configure(mode=OS, n=16, p=8, g=0, kos=8, m=2, length=length,
                 scalars=offsets(os_=1.0, edge_extra=0.0))
     c.sync()
     comb = tuple(0.0 if k % 2 == 0 else -40.0 for k in range(length - 16))
     targets = [Target(cell=8, azimuth=0x0100, snr_db=20.0, profile=comb, beamwidth=1 << 20)]
-    scan(c, length, tags_from(0x0100, 0x40, 4), Clutter(), targets)
+    scan(c, length, tags_from(0x0100, 0x40, 8), Clutter(), targets, integration=2)
 
-    # full scale over half the sweep saturates the input
-    i, q = draw_sweep(c, length, 0x0200, Clutter(), targets)
+    # full scale in every other cell of two sweeps clips the integration
     full_i, full_q = stimulus.full_scale(length)
-    i[100:300:2] = full_i[100:300:2]
-    q[100:300:2] = full_q[100:300:2]
-    c.group([(i, q)], azim=0x0200)
-    scan(c, length, tags_from(0x0240, 0x40, 3), Clutter(), targets)
+    sweeps = []
+    for tag in (0x0300, 0x0340):
+        i, q = draw_sweep(c, length, tag, Clutter(), targets)
+        i[100:300:2] = full_i[100:300:2]
+        q[100:300:2] = full_q[100:300:2]
+        sweeps.append((i, q))
+    c.group(sweeps, azim=0x0300)
+    scan(c, length, tags_from(0x0380, 0x40, 6), Clutter(), targets, integration=2)
     return finish(c)
 
 
