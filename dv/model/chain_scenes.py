@@ -27,6 +27,7 @@ from plxmodel.scene import Target  # noqa: E402
 SEEDS = {
     "chain_extended":      5101,
     "chain_split_pair":    5102,
+    "chain_merge_bridge":  5108,
     "chain_azimuth_wrap":  5103,
     "chain_sea_edge":      5104,
     "chain_clutter_patch": 5105,
@@ -68,6 +69,13 @@ class Clutter:
             first, last, step_db = self.patch
             z[first:last + 1] *= 10.0 ** (step_db / 20.0)
         return z
+
+
+class Onset(Target):
+    """A target that appears at full level from azimuth tag `azimuth` on."""
+
+    def gain(self, azimuth):
+        return 1.0 if (azimuth - self.azimuth) & 0xFFFF < 0x8000 else 0.0
 
 
 def draw_sweep(case, length, azimuth, clutter, targets):
@@ -176,6 +184,22 @@ def chain_split_pair(seed):
     return finish(c)
 
 
+def chain_merge_bridge(seed):
+    """Two targets joined in range by a third that rises later in the scan."""
+    c = Case("chain_merge_bridge", seed)
+    length = 128
+    c.configure(mode=OS, n=32, p=16, g=2, kos=24, m=1, length=length,
+                scalars=offsets(os_=2.5))
+    c.sync()
+    targets = [Target(cell=50, azimuth=0x0200, snr_db=30.0, extent=3, beamwidth=700),
+               Target(cell=56, azimuth=0x0200, snr_db=30.0, extent=3, beamwidth=700),
+               Onset(cell=53, azimuth=0x0180, snr_db=32.0, extent=3),
+               Target(cell=95, azimuth=0x0100, snr_db=28.0, extent=2, beamwidth=400),
+               Target(cell=99, azimuth=0x0380, snr_db=28.0, extent=2, beamwidth=400)]
+    scan(c, length, tags_from(0x0000, 0x40, 18), Clutter(), targets)
+    return finish(c)
+
+
 def chain_azimuth_wrap(seed):
     """A target across azimuth 0 on staggered triggers, some missed, GO detection."""
     c = Case("chain_azimuth_wrap", seed)
@@ -272,6 +296,7 @@ def chain_dense(seed):
 SCENES = {
     "chain_extended": chain_extended,
     "chain_split_pair": chain_split_pair,
+    "chain_merge_bridge": chain_merge_bridge,
     "chain_azimuth_wrap": chain_azimuth_wrap,
     "chain_sea_edge": chain_sea_edge,
     "chain_clutter_patch": chain_clutter_patch,
