@@ -981,3 +981,76 @@ named and random case, the two chained cases of ``make perf-plx``, and
 scenes built to slow the pass (runs that each merge two plots, records
 waiting in the FIFO, plots separated by live boundaries). Every pass ended
 at least 19 cycles within the bound, and none used more than 65% of it.
+
+9.9 Chained scenes
+------------------
+
+The chained testbench ``tb_chain`` connects the record stream of ``pk_cfar``
+to ``pk_plx`` and plays a detector case on the detector's input. The plot
+extractor model is then fed with the records that the detector actually
+sent, and every plot record and counter read must match it bit for bit.
+Besides ``smoke_ca`` and ``ca_family``, the chain runs radar scenes written
+by ``dv/model/chain_scenes.py``, each on the fixed seed listed in its table.
+Targets span several cells in range and are shaped by a beam in azimuth,
+most with Swerling 2 fluctuation from sweep to sweep. The scenes are given
+in the table below.
+
+=====================  ===  ======  ===========================  ================================
+Case                   L    Groups  Detector                     Stimulus
+=====================  ===  ======  ===========================  ================================
+chain_extended         256  28      OS, N 32, k 24               Three targets of 3, 5 and 8
+                                                                 cells, beams 4 to 6 sweeps wide
+chain_split_pair       192  24      OS, N 32, k 24               A 10-cell target with a 2-cell
+                                                                 valley 10 dB deep, and two
+                                                                 4-cell targets that overlap in
+                                                                 range, 10 sweeps apart
+chain_merge_bridge     128  18      OS, N 32, k 24               Two 3-cell targets 3 cells
+                                                                 apart, joined from the seventh
+                                                                 sweep by a third between them
+chain_azimuth_wrap     128  20      GO, N 16                     Targets across azimuth tag 0,
+                                                                 staggered repetition intervals
+                                                                 with a range gate, two missed
+                                                                 and two header triggers
+chain_sea_edge         256  24      GO, then ACOSD forward,      Lognormal clutter (sigma 0.355)
+                                    N 24, p 16                   with a 10 dB edge, targets on
+                                                                 both sides and at the edge, the
+                                                                 detector reprogrammed mid-scan
+chain_clutter_patch    320  16      ACCAD backward, N 36,        Weibull clutter (beta 1.5) with
+                                    p 24, M 2                    a 12 dB patch and a target in it
+chain_long_target      64   72      CA, N 16                     A fixed 2-cell target in every
+                                                                 sweep, beyond EXT_AZ
+chain_dense            512  8       OS, N 16, k 8, M 2           A strong cell in every other
+                                                                 cell, and a group clipped at
+                                                                 full scale (SATURATED)
+=====================  ===  ======  ===========================  ================================
+
+Every chained run has a plot sink that is ready on 70% of cycles at random.
+``chain_extended``, ``chain_split_pair`` and ``chain_dense`` run once more
+at 25% (``PLX_CHAIN_SINK_PCT``). Both runs are part of ``make test-plx`` on
+both simulators. The plots that each scene yields are given in the table
+below, from ``dv/model/chain_scenes.py summary``, which runs the extractor
+model on the detector model's records. The record and plot counts of every
+run in both simulators equal these figures. No plot was rejected or
+dropped in any scene.
+
+=====================  =======  =====  ===========  =========  ==========  ==========================
+Case                   Records  Plots  Multi-cell,  Most       Most        Plots with MERGED, SPLIT,
+                                       multi-sweep  cells      sweeps      TRUNCATED, INCOMPLETE
+=====================  =======  =====  ===========  =========  ==========  ==========================
+chain_extended         235      23     16           43         16          1, 15, 0, 0
+chain_split_pair       272      11     4            91         17          0, 4, 0, 3
+chain_merge_bridge     216      8      3            144        18          1, 0, 0, 3
+chain_azimuth_wrap     87       23     5            23         11          0, 3, 0, 0
+chain_sea_edge         164      25     8            34         15          0, 7, 0, 2
+chain_clutter_patch    127      9      4            43         10          0, 2, 0, 0
+chain_long_target      298      38     14           131        64          0, 6, 2, 1
+chain_dense            2,031    31     25           334        8           0, 27, 6, 11
+=====================  =======  =====  ===========  =========  ==========  ==========================
+
+The chained testbench writes only CTRL to the extractor, so every scene runs
+with the reset values of GAP_R, GAP_AZ, SPLIT_DROP, EXT_R, EXT_AZ,
+MIN_CELLS and MIN_SWEEPS. Other settings are covered by the extractor's own
+cases only. OVERFLOW and MERGED summaries cannot be produced in the chain,
+because ``pk_plx`` never lowers ``s_axis_tready`` behind ``pk_cfar``, so the
+detector never drops a record. INCOMPLETE therefore reaches the chain only
+through the first sweep after reset.
