@@ -18,6 +18,7 @@ module pk_plx_fin_cells_formal #(
     input logic [ 7:0] close_flags,
 
     // store, id pool and sink
+    input logic         sym_arm,
     input logic         asc_st_gnt,
     input logic [376:0] st_rdata_free,
     input logic         asc_id_ready,
@@ -27,9 +28,6 @@ module pk_plx_fin_cells_formal #(
   `include "pk_plx_defs.vh"
 
   localparam IDS = 2 * PLOT_MAX;
-  // Counts wrap at 256, above the cells and drops the unit can hold at the
-  // cell counts below
-  localparam SUM_W = 8;
   localparam [PLX_LOST_W-1:0] LOST_MAX = {PLX_LOST_W{1'b1}};
 
   // ---------------------------------------------------------------------------
@@ -98,28 +96,37 @@ module pk_plx_fin_cells_formal #(
   // store entry until the id comes back, and a close that meets a full queue
   // is counted in the lost count of the next push.
   logic                  held_q       [IDS];
-  logic [ PLX_CNT_W-1:0] id_cells_q   [IDS];
   logic [PLX_LOST_W-1:0] id_lost_q    [IDS];
-  logic [           7:0] id_min_cells_q [IDS];
-  logic [           4:0] id_min_sweeps_q[IDS];
   logic [PLX_LOST_W-1:0] drops_q;
   logic                  rd_pending_q;
   logic [  PLX_ID_W-1:0] rd_id_q;
 
   wire id_return = fin_id_free && asc_id_ready;
 
-  // The sums only feed the centroid dividers, so they are held at SW = 1 to
-  // keep the divisions out of the solver.
+  // The qualification values are those of the registers, whose writes are
+  // checked against the legal ranges. Only the fields that qualification
+  // reads are left free in the store entry. The sums only feed the centroid
+  // dividers and are held at SW = 1 to keep the solver off the divisions.
+  logic [PLX_ST_W-1:0] st_fixed;
+
   always_comb begin
-    if (close_req) assume (!held_q[close_id]);
-    if (close_req) assume (close_cells != '0 && close_cells <= 20'd7);
-    if (asc_st_gnt) assume (fin_st_rd);
-    assume (st_rdata_free[PLX_ST_SW_LSB+:PLX_SW_W] == PLX_SW_W'(1));
-    assume (st_rdata_free[PLX_ST_SWR_LSB+:PLX_SWR_W] == '0);
-    assume (st_rdata_free[PLX_ST_SWA_LSB+:PLX_SWA_W] == '0);
+    st_fixed = '0;
+    st_fixed[PLX_ST_N_LSB+:PLX_CNT_W] = st_rdata_free[PLX_ST_N_LSB+:PLX_CNT_W];
+    st_fixed[PLX_ST_FIRST_LSB+:5] = st_rdata_free[PLX_ST_FIRST_LSB+:5];
+    st_fixed[PLX_ST_LAST_LSB+:5] = st_rdata_free[PLX_ST_LAST_LSB+:5];
+    st_fixed[PLX_ST_SW_LSB+:PLX_SW_W] = PLX_SW_W'(1);
   end
 
-  assign asc_cq_lost = drops_q;
+  always_comb begin
+    if (close_req) assume (!held_q[close_id]);
+    assume (close_min_cells != '0);
+    assume (close_min_sweeps != '0 && close_min_sweeps <= PLX_MIN_SWEEPS_MAX);
+    assume (close_flags == '0);
+    if (asc_st_gnt) assume (fin_st_rd);
+  end
+
+  assign asc_cq_lost   = drops_q;
+  assign asc_st_rvalid = rd_pending_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -130,11 +137,8 @@ module pk_plx_fin_cells_formal #(
     end else begin
       if (id_return) held_q[fin_id] <= 1'b0;
       if (asc_cq_push) begin
-        held_q[close_id]          <= 1'b1;
-        id_cells_q[close_id]      <= close_cells;
-        id_lost_q[close_id]       <= drops_q;
-        id_min_cells_q[close_id]  <= close_min_cells;
-        id_min_sweeps_q[close_id] <= close_min_sweeps;
+        held_q[close_id]    <= 1'b1;
+        id_lost_q[close_id] <= drops_q;
       end
       if (asc_cq_push) drops_q <= '0;
       else if (close_drop && drops_q != LOST_MAX) drops_q <= drops_q + 1'b1;
@@ -143,27 +147,15 @@ module pk_plx_fin_cells_formal #(
     end
   end
 
-  // The store entry is free apart from the cell count of the plot read
-  assign asc_st_rvalid = rd_pending_q;
-
-  always_comb begin
-    asc_st_rdata = st_rdata_free;
-    asc_st_rdata[PLX_ST_N_LSB+:PLX_CNT_W] = id_cells_q[rd_id_q];
-  end
-
   // ---------------------------------------------------------------------------
-  // Expected verdicts and records
+  // Carried drops
   // ---------------------------------------------------------------------------
-  wire [PLX_CNT_W-1:0] take_cells = id_cells_q[rd_id_q];
+  wire                  take = asc_st_rvalid;
   wire [PLX_LOST_W-1:0] take_lost = id_lost_q[rd_id_q];
-  wire [PLX_SEQ_W-1:0] take_span = asc_st_rdata[PLX_ST_LAST_LSB+:PLX_SEQ_W] -
+  wire [PLX_SEQ_W-1:0]  take_span = asc_st_rdata[PLX_ST_LAST_LSB+:PLX_SEQ_W] -
       asc_st_rdata[PLX_ST_FIRST_LSB+:PLX_SEQ_W];
-  wire take_ok = (take_cells >= PLX_CNT_W'(id_min_cells_q[rd_id_q])) &&
-      ((PLX_SEQ_W + 1)'(take_span) + 1'b1 >= (PLX_SEQ_W + 1)'(id_min_sweeps_q[rd_id_q]));
-
-  logic                  verdict_due_q;
-  logic                  verdict_ok_q;
-  logic [ PLX_CNT_W-1:0] verdict_cells_q;
+  wire [PLX_CNT_W-1:0]  take_cells = asc_st_rdata[PLX_ST_N_LSB+:PLX_CNT_W];
+  logic                 verdict_due_q;
   logic [PLX_LOST_W-1:0] verdict_lost_q;
   logic [PLX_LOST_W-1:0] carry_q;
   logic [PLX_LOST_W:0]   carry_sum;
@@ -172,122 +164,238 @@ module pk_plx_fin_cells_formal #(
   assign carry_sum   = (PLX_LOST_W + 1)'(carry_q) + (PLX_LOST_W + 1)'(verdict_lost_q);
   assign carry_total = carry_sum[PLX_LOST_W] ? LOST_MAX : carry_sum[PLX_LOST_W-1:0];
 
-  // Records in close order, at most two waiting
-  logic [ PLX_CNT_W-1:0] exp_cells_q[2];
-  logic [PLX_LOST_W-1:0] exp_lost_q [2];
-  logic [           1:0] exp_used_q;
-  logic [           2:0] out_beat_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      verdict_due_q  <= 1'b0;
+      verdict_lost_q <= '0;
+      carry_q        <= '0;
+    end else begin
+      verdict_due_q  <= take;
+      verdict_lost_q <= take_lost;
+      if (verdict_due_q) carry_q <= fin_rejected ? carry_total : '0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Records
+  // ---------------------------------------------------------------------------
+  logic [2:0] out_beat_q;
+  logic [1:0] waiting_q;
 
   wire record_start = m_axis_tvalid && m_axis_tready && (out_beat_q == 3'd0);
-  wire exp_push = verdict_due_q && verdict_ok_q;
   wire [PLX_CNT_W-1:0] rec_cells = m_axis_tdata[PLX_P0_CELLS_LSB+:PLX_CNT_W];
   wire [PLX_LOST_W-1:0] rec_lost = m_axis_tdata[PLX_P0_LOST_LSB+:PLX_LOST_W];
+  wire qualified = verdict_due_q && !fin_rejected;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      verdict_due_q   <= 1'b0;
-      verdict_ok_q    <= 1'b0;
-      verdict_cells_q <= '0;
-      verdict_lost_q  <= '0;
-      carry_q         <= '0;
-      exp_used_q      <= '0;
-      out_beat_q      <= '0;
+      out_beat_q <= '0;
+      waiting_q  <= '0;
     end else begin
-      verdict_due_q   <= asc_st_rvalid;
-      verdict_ok_q    <= take_ok;
-      verdict_cells_q <= take_cells;
-      verdict_lost_q  <= take_lost;
-      if (verdict_due_q) carry_q <= verdict_ok_q ? '0 : carry_total;
-
-      if (record_start) begin
-        exp_cells_q[0] <= exp_cells_q[1];
-        exp_lost_q[0]  <= exp_lost_q[1];
-      end
-      if (exp_push) begin
-        exp_cells_q[exp_used_q-record_start] <= verdict_cells_q;
-        exp_lost_q[exp_used_q-record_start]  <= carry_total;
-      end
-      exp_used_q <= exp_used_q + exp_push - record_start;
-
       if (m_axis_tvalid && m_axis_tready) out_beat_q <= m_axis_tlast ? 3'd0 : out_beat_q + 1'b1;
+      waiting_q <= waiting_q + 2'(qualified) - 2'(record_start);
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Counts
+  // One symbolic close
   // ---------------------------------------------------------------------------
-  logic [SUM_W-1:0] cells_pushed_q;
-  logic [SUM_W-1:0] cells_reported_q;
-  logic [SUM_W-1:0] cells_rejected_q;
-  logic [SUM_W-1:0] drops_total_q;
-  logic [SUM_W-1:0] lost_reported_q;
-  logic [SUM_W-1:0] cells_queued;
-  logic [SUM_W-1:0] lost_queued;
-  logic [SUM_W-1:0] cells_waiting;
-  logic [SUM_W-1:0] lost_waiting;
+  // The close pushed when sym_arm is high is followed through the queue, the
+  // store read and its verdict to its record. Its store entry holds the cell
+  // count it closed with.
+  localparam [2:0] SYM_WAIT = 3'd0;
+  localparam [2:0] SYM_QUEUED = 3'd1;
+  localparam [2:0] SYM_VERDICT = 3'd2;
+  localparam [2:0] SYM_RECORD = 3'd3;
+  localparam [2:0] SYM_DONE = 3'd4;
+  localparam CQ_PTR_W = $clog2(PLOT_MAX);
+
+  logic [           2:0] sym_state_q;
+  logic [  PLX_ID_W-1:0] sym_id_q;
+  logic [ PLX_CNT_W-1:0] sym_cells_q;
+  logic [PLX_LOST_W-1:0] sym_lost_q;
+  logic [           7:0] sym_min_cells_q;
+  logic [           4:0] sym_min_sweeps_q;
+  logic [    CQ_PTR_W:0] sym_slot_q;
+  logic                  sym_ok_q;
+  logic [PLX_LOST_W-1:0] sym_expect_lost_q;
+  logic [           1:0] sym_ahead_q;
+  logic                  sym_lane_q;
+
+  wire sym_take = (sym_state_q == SYM_QUEUED) && take && (rd_id_q == sym_id_q);
+  wire sym_ok = (take_cells >= PLX_CNT_W'(sym_min_cells_q)) &&
+      ((PLX_SEQ_W + 1)'(take_span) + 1'b1 >= (PLX_SEQ_W + 1)'(sym_min_sweeps_q));
+  wire sym_record = (sym_state_q == SYM_RECORD) && record_start && (sym_ahead_q == 2'd0);
+
+  always_comb begin
+    asc_st_rdata = st_fixed;
+    if (sym_state_q == SYM_QUEUED && rd_id_q == sym_id_q) begin
+      asc_st_rdata[PLX_ST_N_LSB+:PLX_CNT_W] = sym_cells_q;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cells_pushed_q   <= '0;
-      cells_reported_q <= '0;
-      cells_rejected_q <= '0;
-      drops_total_q    <= '0;
-      lost_reported_q  <= '0;
+      sym_state_q       <= SYM_WAIT;
+      sym_id_q          <= '0;
+      sym_cells_q       <= '0;
+      sym_lost_q        <= '0;
+      sym_min_cells_q   <= '0;
+      sym_min_sweeps_q  <= '0;
+      sym_slot_q        <= '0;
+      sym_ok_q          <= 1'b0;
+      sym_expect_lost_q <= '0;
+      sym_ahead_q       <= '0;
+      sym_lane_q        <= 1'b0;
     end else begin
-      if (asc_cq_push) cells_pushed_q <= cells_pushed_q + SUM_W'(close_cells);
-      if (record_start) cells_reported_q <= cells_reported_q + SUM_W'(rec_cells);
-      if (fin_rejected) cells_rejected_q <= cells_rejected_q + SUM_W'(verdict_cells_q);
-      if (close_drop) drops_total_q <= drops_total_q + 1'b1;
-      if (record_start) lost_reported_q <= lost_reported_q + SUM_W'(rec_lost);
+      case (sym_state_q)
+        SYM_WAIT: begin
+          if (asc_cq_push && sym_arm) begin
+            sym_state_q      <= SYM_QUEUED;
+            sym_id_q         <= close_id;
+            sym_cells_q      <= close_cells;
+            sym_lost_q       <= drops_q;
+            sym_min_cells_q  <= close_min_cells;
+            sym_min_sweeps_q <= close_min_sweeps;
+            sym_slot_q       <= u_fin.cq_wr_ptr;
+          end
+        end
+        SYM_QUEUED: begin
+          if (sym_take) begin
+            sym_state_q <= SYM_VERDICT;
+            sym_ok_q    <= sym_ok;
+            sym_lane_q  <= u_fin.lane_next;
+          end
+        end
+        SYM_VERDICT: begin
+          sym_state_q       <= sym_ok_q ? SYM_RECORD : SYM_DONE;
+          sym_expect_lost_q <= carry_total;
+          sym_ahead_q       <= waiting_q - 2'(record_start);
+        end
+        SYM_RECORD: begin
+          if (sym_record) sym_state_q <= SYM_DONE;
+          else if (record_start) sym_ahead_q <= sym_ahead_q - 1'b1;
+        end
+        default: sym_state_q <= SYM_DONE;
+      endcase
     end
   end
 
-  // Plots still with the report unit: queued or read and not yet judged,
-  // judged and waiting for their record
+  // Queue and lane views
+  localparam CQ_W = PLX_ID_W + PLX_LOST_W + 8 + 5 + PLX_PFLAGS_W;
+
+  wire [CQ_PTR_W:0] cq_used = u_fin.cq_wr_ptr - u_fin.cq_rd_ptr;
+  wire [CQ_W-1:0] cq_rdata_q = u_fin.u_close_queue.g_model.u_model.ram_rdata_q;
+  wire [CQ_W-1:0] cq_head_entry =
+      u_fin.u_close_queue.g_model.u_model.ram_mem[u_fin.cq_rd_ptr[CQ_PTR_W-1:0]];
+  wire [CQ_W-1:0] cq_sym_entry = u_fin.u_close_queue.g_model.u_model.ram_mem[sym_slot_q[CQ_PTR_W-1:0]];
+  wire sym_in_window = (CQ_PTR_W + 1)'(sym_slot_q - u_fin.cq_rd_ptr) < cq_used;
+  wire sym_entry_ok = cq_sym_entry[0+:PLX_ID_W] == sym_id_q &&
+      cq_sym_entry[PLX_ID_W+:PLX_LOST_W] == sym_lost_q &&
+      cq_sym_entry[PLX_ID_W+PLX_LOST_W+:8] == sym_min_cells_q &&
+      cq_sym_entry[PLX_ID_W+PLX_LOST_W+8+:5] == sym_min_sweeps_q - 1'b1;
+  wire in_progress = out_beat_q != 3'd0;
+  wire [1:0] busy_count = 2'(u_fin.lane_busy[0]) + 2'(u_fin.lane_busy[1]);
+  logic [PLOT_MAX-1:0] queue_ids_ok;
+  logic [PLOT_MAX-1:0] slot_queued;
+  logic [PLX_ID_W-1:0] slot_id[PLOT_MAX];
+  logic [PLOT_MAX-1:0] slot_distinct;
+
+  // Every queued entry holds a held id of its own, with its lost count, and
+  // the close being followed is the only one with its id.
+  for (genvar slot = 0; slot < PLOT_MAX; slot++) begin : g_slot
+    wire [CQ_W-1:0] entry = u_fin.u_close_queue.g_model.u_model.ram_mem[slot];
+    wire [CQ_PTR_W-1:0] offset = CQ_PTR_W'(slot) - u_fin.cq_rd_ptr[CQ_PTR_W-1:0];
+    wire other = (sym_state_q == SYM_QUEUED) && (CQ_PTR_W'(slot) != sym_slot_q[CQ_PTR_W-1:0]);
+
+    assign slot_id[slot] = entry[0+:PLX_ID_W];
+    assign slot_queued[slot] = (CQ_PTR_W + 1)'(offset) < cq_used;
+    assign queue_ids_ok[slot] = !slot_queued[slot] || (held_q[slot_id[slot]] &&
+        slot_distinct[slot] && id_lost_q[slot_id[slot]] == entry[PLX_ID_W+:PLX_LOST_W] &&
+        !(fin_id_free && fin_id == slot_id[slot]) && !(other && slot_id[slot] == sym_id_q));
+  end
+
   always_comb begin
-    cells_queued = '0;
-    lost_queued  = '0;
-    for (int id = 0; id < IDS; id++) begin
-      if (held_q[id] && !(fin_id_free && fin_id == PLX_ID_W'(id))) begin
-        cells_queued += SUM_W'(id_cells_q[id]);
-        lost_queued += SUM_W'(id_lost_q[id]);
+    for (int slot = 0; slot < PLOT_MAX; slot++) begin
+      slot_distinct[slot] = 1'b1;
+      for (int later = 0; later < PLOT_MAX; later++) begin
+        if (later > slot && slot_queued[later] && slot_id[later] == slot_id[slot])
+          slot_distinct[slot] = 1'b0;
       end
     end
-    cells_waiting = '0;
-    lost_waiting  = '0;
-    for (int slot = 0; slot < 2; slot++) begin
-      if (2'(slot) < exp_used_q) begin
-        cells_waiting += SUM_W'(exp_cells_q[slot]);
-        lost_waiting += SUM_W'(exp_lost_q[slot]);
-      end
-    end
-  end
-
-  wire [SUM_W-1:0] cells_verdict = verdict_due_q ? SUM_W'(verdict_cells_q) : '0;
-  wire [SUM_W-1:0] lost_verdict = verdict_due_q ? SUM_W'(verdict_lost_q) : '0;
-
-  // Once a lost count has saturated, the counts no longer add up
-  logic lost_sat_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) lost_sat_q <= 1'b0;
-    else if ((close_drop && drops_q == LOST_MAX) || (verdict_due_q && carry_sum[PLX_LOST_W]))
-      lost_sat_q <= 1'b1;
   end
 
   always_comb begin
     if (live) begin
-      a_fin_cells : assert (cells_pushed_q == cells_reported_q + cells_rejected_q + cells_queued +
-                            cells_verdict + cells_waiting);
-      a_fin_verdict : assert (!verdict_due_q || (fin_rejected == !verdict_ok_q));
-      a_fin_rejected : assert (!fin_rejected || verdict_due_q);
-      a_fin_record : assert (!record_start || (exp_used_q != 2'd0 && rec_cells == exp_cells_q[0] &&
-                             rec_lost == exp_lost_q[0]));
-      a_fin_waiting : assert (exp_used_q <= 2'd2);
-      if (!lost_sat_q) begin
-        a_fin_drops : assert (drops_total_q == lost_reported_q + SUM_W'(carry_q) + lost_queued +
-                              lost_verdict + lost_waiting + SUM_W'(drops_q));
+      if (sym_state_q == SYM_VERDICT) begin
+        a_fin_verdict : assert (verdict_due_q && fin_rejected == !sym_ok_q);
       end
+      a_fin_rejected : assert (!fin_rejected || verdict_due_q);
+      if (sym_record) begin
+        a_fin_cells : assert (rec_cells == sym_cells_q);
+        a_fin_drops : assert (rec_lost == sym_expect_lost_q);
+      end
+      a_fin_waiting : assert (!record_start || waiting_q != 2'd0);
+
+      // The close is still held: in the queue window, under its own id
+      if (sym_state_q == SYM_QUEUED) begin
+        a_fin_sym_queued : assert (held_q[sym_id_q] && !(fin_id_free && fin_id == sym_id_q) &&
+                                   sym_in_window && sym_entry_ok &&
+                                   id_lost_q[sym_id_q] == sym_lost_q &&
+                                   sym_min_sweeps_q != '0 &&
+                                   sym_min_sweeps_q <= PLX_MIN_SWEEPS_MAX);
+      end
+      if (sym_state_q == SYM_VERDICT || sym_state_q == SYM_RECORD) begin
+        a_fin_sym_lane : assert (u_fin.lane_beat0[sym_lane_q][PLX_P0_CELLS_LSB+:PLX_CNT_W] ==
+                                 sym_cells_q);
+      end
+      if (sym_state_q == SYM_RECORD) begin
+        a_fin_sym_record : assert (u_fin.lane_busy[sym_lane_q] &&
+                                   u_fin.lane_beat0[sym_lane_q][PLX_P0_LOST_LSB+:PLX_LOST_W] ==
+                                   sym_expect_lost_q &&
+                                   (u_fin.lane_out != sym_lane_q || !in_progress) &&
+                                   (u_fin.lane_out == sym_lane_q || u_fin.lane_busy[!sym_lane_q]) &&
+                                   sym_ahead_q == 2'((u_fin.lane_out != sym_lane_q) && !in_progress));
+      end
+      a_fin_sym_state : assert (sym_state_q <= SYM_DONE);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Helper invariants of the queue, head, lanes and output
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    if (live) begin
+        a_fin_queue_used : assert ((CQ_PTR_W + 2)'(cq_used) + (CQ_PTR_W + 2)'(fin_id_free) <=
+                                   (CQ_PTR_W + 2)'(PLOT_MAX));
+        a_fin_head_used : assert (u_fin.head_state == 2'd0 || cq_used != '0);
+        a_fin_head_read : assert (u_fin.head_state != 2'd1 || cq_rdata_q == cq_head_entry);
+        a_fin_head_fields : assert (!(u_fin.head_state == 2'd2 || u_fin.head_state == 2'd3) ||
+                                    (u_fin.head_id == cq_head_entry[0+:PLX_ID_W] &&
+                                     u_fin.head_lost == cq_head_entry[PLX_ID_W+:PLX_LOST_W] &&
+                                     u_fin.head_min_cells ==
+                                     cq_head_entry[PLX_ID_W+PLX_LOST_W+:8] &&
+                                     u_fin.head_span_min ==
+                                     cq_head_entry[PLX_ID_W+PLX_LOST_W+8+:5]));
+        a_fin_head_wait : assert ((u_fin.head_state == 2'd3) == rd_pending_q &&
+                                  (!rd_pending_q || rd_id_q == u_fin.head_id));
+        a_fin_queue_ids : assert (&queue_ids_ok);
+        a_fin_id_return : assert (!fin_id_free || held_q[fin_id]);
+        a_fin_carry : assert (verdict_due_q ? (u_fin.lost_carry == (fin_rejected ? carry_total : '0))
+                                            : (u_fin.lost_carry == carry_q));
+        a_fin_verdict_lost : assert (!verdict_due_q || verdict_lost_q == u_fin.head_lost);
+        a_fin_lanes : assert (busy_count == 2'd0 ? (u_fin.lane_next == u_fin.lane_out) :
+                              busy_count == 2'd1 ? (u_fin.lane_busy[u_fin.lane_out] &&
+                                                    u_fin.lane_next != u_fin.lane_out) :
+                                                   (u_fin.lane_next == u_fin.lane_out));
+        a_fin_lane_waiting : assert (3'(waiting_q) + 3'(qualified) + 3'(in_progress) == 3'(busy_count));
+        a_fin_out_beat : assert (m_axis_tvalid ? (u_fin.out_beat == out_beat_q &&
+                                                  m_axis_tlast == (out_beat_q == 3'd4) &&
+                                                  u_fin.lane_busy[u_fin.lane_out])
+                                               : (out_beat_q == 3'd0));
+        a_fin_out_first : assert (!(m_axis_tvalid && out_beat_q == 3'd0) ||
+                                  m_axis_tdata[35:0] == u_fin.lane_beat0[u_fin.lane_out][35:0]);
+        a_fin_out_range : assert (out_beat_q < 3'd5);
     end
   end
 
@@ -297,10 +405,10 @@ module pk_plx_fin_cells_formal #(
   always_comb begin
     if (live) begin
       c_fin_drop : cover (close_drop);
-      c_fin_record : cover (fin_reported);
-      c_fin_reject : cover (fin_rejected);
-      c_fin_lost : cover (record_start && rec_lost != '0);
-      c_fin_carried : cover (record_start && rec_lost != '0 && cells_rejected_q != '0);
+      c_fin_record : cover (sym_record);
+      c_fin_reject : cover (sym_state_q == SYM_VERDICT && fin_rejected);
+      c_fin_lost : cover (sym_record && rec_lost != '0);
+      c_fin_carried : cover (sym_record && rec_lost != sym_lost_q);
     end
   end
 

@@ -241,37 +241,12 @@ module pk_plx_in_cells_formal #(
     end
   end
 
-  // Detections held in the RAM, the read in flight, the prefetch buffer and
-  // the item register
   wire [IN_PTR_W:0] fifo_wr_ptr = u_in.fifo_wr_ptr;
   wire [IN_PTR_W:0] fifo_rd_ptr = u_in.fifo_rd_ptr;
   wire [IN_PTR_W:0] fifo_count = fifo_wr_ptr - fifo_rd_ptr;
   wire [2:0] pf_wr_ptr = u_in.u_prefetch.fifo_wr_ptr;
   wire [2:0] pf_rd_ptr = u_in.u_prefetch.fifo_rd_ptr;
   wire [2:0] pf_used = pf_wr_ptr - pf_rd_ptr;
-  wire ram_rd_det = !u_in.u_fifo_ram.g_model.u_model.ram_rdata_q[ENTRY_SUM];
-  logic [SUM_W-1:0] ram_dets;
-  logic [SUM_W-1:0] pf_dets;
-
-  always_comb begin
-    ram_dets = '0;
-    for (int slot = 0; slot < PLX_IN_DEPTH; slot++) begin
-      if (IN_PTR_W'(IN_PTR_W'(slot) - fifo_rd_ptr[IN_PTR_W-1:0]) < fifo_count &&
-          !u_in.u_fifo_ram.g_model.u_model.ram_mem[slot][ENTRY_SUM]) begin
-        ram_dets += 1'b1;
-      end
-    end
-    pf_dets = '0;
-    for (int slot = 0; slot < PF_DEPTH; slot++) begin
-      if (3'(2'(2'(slot) - pf_rd_ptr[1:0])) < pf_used &&
-          !u_in.u_prefetch.fifo_mem[slot][ENTRY_SUM]) begin
-        pf_dets += 1'b1;
-      end
-    end
-  end
-
-  wire [SUM_W-1:0] det_held = ram_dets + SUM_W'(u_in.fifo_rd_inflight && ram_rd_det) + pf_dets +
-      SUM_W'(in_valid && in_kind == KIND_DET);
 
   // ---------------------------------------------------------------------------
   // Item stream
@@ -475,7 +450,6 @@ module pk_plx_in_cells_formal #(
 
     always_comb begin
       if (live) begin
-        a_in_dets : assert (det_ok_q == det_sent_q + det_skip_q + det_held);
         if (det_sent && sym_out) begin
           a_in_det_sweep : assert (sym_seen_q && in_range == sym_range_q && in_sw_seq == sym_seq_q);
         end

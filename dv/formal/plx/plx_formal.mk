@@ -11,14 +11,19 @@ BUILD_DIR ?= build
 
 PLX_FORMAL_DIR := $(BUILD_DIR)/formal
 PLX_FORMAL_SBY := dv/formal/plx/plx_asc.sby
+PLX_CELLS_SBY  := dv/formal/plx/plx_cells.sby
 
 .PHONY: formal-plx formal-plx-all formal-plx-ids formal-plx-lists formal-plx-cells \
-        formal-plx-cover
+        formal-plx-cover formal-plx-cells-all formal-plx-cells-in formal-plx-cells-in-records \
+        formal-plx-cells-in-fifo formal-plx-cells-in-count formal-plx-cells-in-cover \
+        formal-plx-cells-run formal-plx-cells-run-prove formal-plx-cells-run-cover \
+        formal-plx-cells-fin formal-plx-cells-fin-bmc formal-plx-cells-fin-cover
 
 formal-plx:
 	@$(MAKE) --no-print-directory -j2 formal-plx-all
 
-formal-plx-all: formal-plx-ids formal-plx-lists formal-plx-cells formal-plx-cover
+formal-plx-all: formal-plx-ids formal-plx-lists formal-plx-cells formal-plx-cover \
+                formal-plx-cells-all
 
 # ids: bounded, depth 20 (abc bmc3)
 formal-plx-ids:
@@ -35,3 +40,58 @@ formal-plx-cells:
 # reach: a pass with open plots, a close, a second pass (cover, depth 40)
 formal-plx-cover:
 	@sh dv/formal/prove.sh plx-cover $(PLX_FORMAL_SBY) pass_cover $(PLX_FORMAL_DIR)/plx_cover
+
+# -----------------------------------------------------------------------------
+# Cell conservation from the input port to the plot records
+# -----------------------------------------------------------------------------
+# These proofs take pk_plx_in, pk_plx_run and pk_plx_fin alone, the report
+# unit at PLOT_MAX = 4. Each proves the item stream that the next one
+# assumes, and the association's share is formal-plx-cells above.
+formal-plx-cells-all: formal-plx-cells-in formal-plx-cells-run formal-plx-cells-fin
+
+formal-plx-cells-in: formal-plx-cells-in-records formal-plx-cells-in-fifo \
+                     formal-plx-cells-in-count formal-plx-cells-in-cover
+
+# records: one verdict per record, item order (k-induction, depth 4)
+formal-plx-cells-in-records:
+	@sh dv/formal/prove.sh plx-cells-in-records $(PLX_CELLS_SBY) in_records \
+	    $(PLX_FORMAL_DIR)/plx_cells_in_records
+
+# fifo: one symbolic record through the FIFO (k-induction, depth 4)
+formal-plx-cells-in-fifo:
+	@sh dv/formal/prove.sh plx-cells-in-fifo $(PLX_CELLS_SBY) in_fifo \
+	    $(PLX_FORMAL_DIR)/plx_cells_in_fifo
+
+# count: detections accepted, sent, consumed and held (bounded, depth 30)
+formal-plx-cells-in-count:
+	@sh dv/formal/prove.sh plx-cells-in-count $(PLX_CELLS_SBY) in_count \
+	    $(PLX_FORMAL_DIR)/plx_cells_in_count
+
+# reach: a sent and a consumed detection, an error, a full FIFO (cover, depth 120)
+formal-plx-cells-in-cover:
+	@sh dv/formal/prove.sh plx-cells-in-cover $(PLX_CELLS_SBY) in_cover \
+	    $(PLX_FORMAL_DIR)/plx_cells_in_cover
+
+formal-plx-cells-run: formal-plx-cells-run-prove formal-plx-cells-run-cover
+
+# run: cells of detections and runs (k-induction, depth 4)
+formal-plx-cells-run-prove:
+	@sh dv/formal/prove.sh plx-cells-run $(PLX_CELLS_SBY) run_prove \
+	    $(PLX_FORMAL_DIR)/plx_cells_run
+
+# reach: valley, extent and boundary cuts, a full item buffer (cover, depth 24)
+formal-plx-cells-run-cover:
+	@sh dv/formal/prove.sh plx-cells-run-cover $(PLX_CELLS_SBY) run_cover \
+	    $(PLX_FORMAL_DIR)/plx_cells_run_cover
+
+formal-plx-cells-fin: formal-plx-cells-fin-bmc formal-plx-cells-fin-cover
+
+# fin: closes, verdicts, records and drops (bounded, depth 40, PLOT_MAX = 4)
+formal-plx-cells-fin-bmc:
+	@sh dv/formal/prove.sh plx-cells-fin $(PLX_CELLS_SBY) fin_bmc \
+	    $(PLX_FORMAL_DIR)/plx_cells_fin
+
+# reach: a record, a rejection, a drop carried into a record (cover, depth 48)
+formal-plx-cells-fin-cover:
+	@sh dv/formal/prove.sh plx-cells-fin-cover $(PLX_CELLS_SBY) fin_cover \
+	    $(PLX_FORMAL_DIR)/plx_cells_fin_cover
