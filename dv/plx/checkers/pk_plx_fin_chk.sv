@@ -29,7 +29,11 @@ module pk_plx_fin_chk #(
     input logic [              63:0] m_axis_tdata,
     input logic                      m_axis_tlast,
     input logic                      fin_reported,
-    input logic                      fin_rejected
+    input logic                      fin_rejected,
+    input logic [              15:0] asc_cq_lost,
+    input logic [               7:0] asc_cq_min_cells,
+    input logic [               4:0] asc_cq_min_sweeps,
+    input logic [             376:0] asc_st_rdata
 );
 
   `include "pk_plx_defs.vh"
@@ -163,6 +167,150 @@ module pk_plx_fin_chk #(
   a_axis_reset :
   assert property (@(posedge clk) disable iff (1'b0) !rst_n |-> !m_axis_tvalid)
   else $error("tvalid high in reset");
+
+  // ---------------------------------------------------------------------------
+  // Closes, verdicts and records
+  // ---------------------------------------------------------------------------
+  // Every plot taken from the queue is rejected as the qualification says or
+  // leaves as one record with its cell count, in take order, carrying the
+  // drops before it. The cell count of a close is its store entry's N.
+  localparam int QUEUE = PLOT_MAX;
+  localparam logic [15:0] LOST_MAX = 16'hFFFF;
+
+  logic [15:0] chk_q_lost      [QUEUE];
+  logic [ 7:0] chk_q_min_cells [QUEUE];
+  logic [ 4:0] chk_q_min_sweeps[QUEUE];
+
+  always_ff @(posedge clk) begin
+    if (cq_write) begin
+      chk_q_lost[cq_wr_ptr[$clog2(PLOT_MAX)-1:0]]       <= asc_cq_lost;
+      chk_q_min_cells[cq_wr_ptr[$clog2(PLOT_MAX)-1:0]]  <= asc_cq_min_cells;
+      chk_q_min_sweeps[cq_wr_ptr[$clog2(PLOT_MAX)-1:0]] <= asc_cq_min_sweeps;
+    end
+  end
+
+  wire [$clog2(PLOT_MAX)-1:0] chk_head = cq_rd_ptr[$clog2(PLOT_MAX)-1:0];
+  wire [19:0] chk_take_cells = asc_st_rdata[PLX_ST_N_LSB+:PLX_CNT_W];
+  wire [15:0] chk_take_span = asc_st_rdata[PLX_ST_LAST_LSB+:PLX_SEQ_W] -
+      asc_st_rdata[PLX_ST_FIRST_LSB+:PLX_SEQ_W];
+  wire chk_take_ok = (chk_take_cells >= 20'(chk_q_min_cells[chk_head])) &&
+      (17'(chk_take_span) + 17'd1 >= 17'(chk_q_min_sweeps[chk_head]));
+
+  logic        chk_verdict_due;
+  logic        chk_verdict_ok;
+  logic [19:0] chk_verdict_cells;
+  logic [15:0] chk_verdict_lost;
+  logic [15:0] chk_carry;
+  logic [19:0] chk_exp_cells[2];
+  logic [15:0] chk_exp_lost [2];
+  logic [ 1:0] chk_exp_used;
+
+  wire [16:0] chk_carry_sum = 17'(chk_carry) + 17'(chk_verdict_lost);
+  wire [15:0] chk_carry_total = chk_carry_sum[16] ? LOST_MAX : chk_carry_sum[15:0];
+  wire chk_record_start = m_axis_tvalid && m_axis_tready && (chk_beat == 3'd0);
+  wire chk_exp_push = chk_verdict_due && chk_verdict_ok;
+  wire [19:0] chk_rec_cells = m_axis_tdata[PLX_P0_CELLS_LSB+:PLX_CNT_W];
+  wire [15:0] chk_rec_lost = m_axis_tdata[PLX_P0_LOST_LSB+:PLX_LOST_W];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_verdict_due   <= 1'b0;
+      chk_verdict_ok    <= 1'b0;
+      chk_verdict_cells <= '0;
+      chk_verdict_lost  <= '0;
+      chk_carry         <= '0;
+      chk_exp_used      <= '0;
+    end else begin
+      chk_verdict_due   <= head_take;
+      chk_verdict_ok    <= chk_take_ok;
+      chk_verdict_cells <= chk_take_cells;
+      chk_verdict_lost  <= chk_q_lost[chk_head];
+      if (chk_verdict_due) chk_carry <= chk_verdict_ok ? 16'd0 : chk_carry_total;
+      if (chk_record_start) begin
+        chk_exp_cells[0] <= chk_exp_cells[1];
+        chk_exp_lost[0]  <= chk_exp_lost[1];
+      end
+      if (chk_exp_push) begin
+        chk_exp_cells[1'(chk_exp_used-2'(chk_record_start))] <= chk_verdict_cells;
+        chk_exp_lost[1'(chk_exp_used-2'(chk_record_start))]  <= chk_carry_total;
+      end
+      chk_exp_used <= chk_exp_used + 2'(chk_exp_push) - 2'(chk_record_start);
+    end
+  end
+
+  // Cell and drop counts
+  logic [23:0] chk_cells_taken;
+  logic [23:0] chk_cells_reported;
+  logic [23:0] chk_cells_rejected;
+  logic [23:0] chk_lost_pushed;
+  logic [23:0] chk_lost_reported;
+  logic [23:0] chk_lost_queued;
+  logic        chk_lost_sat;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_cells_taken    <= '0;
+      chk_cells_reported <= '0;
+      chk_cells_rejected <= '0;
+      chk_lost_pushed    <= '0;
+      chk_lost_reported  <= '0;
+      chk_lost_sat       <= 1'b0;
+    end else begin
+      if (chk_verdict_due && chk_carry_sum[16]) chk_lost_sat <= 1'b1;
+      if (head_take) chk_cells_taken <= chk_cells_taken + 24'(chk_take_cells);
+      if (chk_record_start) chk_cells_reported <= chk_cells_reported + 24'(chk_rec_cells);
+      if (fin_rejected) chk_cells_rejected <= chk_cells_rejected + 24'(chk_verdict_cells);
+      if (cq_write) chk_lost_pushed <= chk_lost_pushed + 24'(asc_cq_lost);
+      if (chk_record_start) chk_lost_reported <= chk_lost_reported + 24'(chk_rec_lost);
+    end
+  end
+
+  always_comb begin
+    chk_lost_queued = '0;
+    for (int slot = 0; slot < QUEUE; slot++) begin
+      if (($clog2(PLOT_MAX) + 1)'(slot) < chk_occupancy) begin
+        chk_lost_queued += 24'(chk_q_lost[$clog2(PLOT_MAX)'(cq_rd_ptr + slot)]);
+      end
+    end
+  end
+
+  wire [23:0] chk_cells_waiting = ((chk_exp_used > 2'd0) ? 24'(chk_exp_cells[0]) : 24'd0) +
+      ((chk_exp_used > 2'd1) ? 24'(chk_exp_cells[1]) : 24'd0);
+  wire [23:0] chk_lost_waiting = ((chk_exp_used > 2'd0) ? 24'(chk_exp_lost[0]) : 24'd0) +
+      ((chk_exp_used > 2'd1) ? 24'(chk_exp_lost[1]) : 24'd0);
+
+  a_fin_cell_sum :
+  assert property (chk_cells_taken == chk_cells_reported + chk_cells_rejected +
+                   (chk_verdict_due ? 24'(chk_verdict_cells) : 24'd0) + chk_cells_waiting)
+  else $error("%0d cells taken, %0d reported, %0d rejected", chk_cells_taken,
+              chk_cells_reported, chk_cells_rejected);
+
+  a_fin_verdict :
+  assert property (chk_verdict_due |-> fin_rejected == !chk_verdict_ok)
+  else $error("plot of %0d cells judged against its qualification", chk_verdict_cells);
+
+  a_fin_rejected :
+  assert property (fin_rejected |-> chk_verdict_due)
+  else $error("rejection without a taken plot");
+
+  a_fin_cells :
+  assert property (chk_record_start |-> chk_exp_used != 2'd0 && chk_rec_cells == chk_exp_cells[0])
+  else $error("record with %0d cells, expected %0d", chk_rec_cells, chk_exp_cells[0]);
+
+  a_fin_drops :
+  assert property (chk_record_start |-> chk_exp_used != 2'd0 && chk_rec_lost == chk_exp_lost[0])
+  else $error("record with %0d lost, expected %0d", chk_rec_lost, chk_exp_lost[0]);
+
+  a_fin_waiting :
+  assert property (chk_exp_used <= 2'd2 && (!chk_record_start || chk_exp_used != 2'd0))
+  else $error("more than two plots wait for their records");
+
+  // Once a lost count has saturated, the counts no longer add up
+  a_fin_drop_sum :
+  assert property (!chk_lost_sat |-> chk_lost_pushed == chk_lost_reported +
+                   24'(chk_carry) + chk_lost_queued +
+                   (chk_verdict_due ? 24'(chk_verdict_lost) : 24'd0) + chk_lost_waiting)
+  else $error("%0d drops pushed, %0d reported", chk_lost_pushed, chk_lost_reported);
 
   // ---------------------------------------------------------------------------
   // Cover points

@@ -10,6 +10,8 @@ module pk_plx_in_chk #(
     input logic           rst_n,
     input logic           s_axis_tvalid,
     input logic           s_axis_tready,
+    input logic [   63:0] s_axis_tdata,
+    input logic           s_axis_tlast,
     input logic           prs_wr,
     input logic [PTR_W:0] fifo_count,
     input logic           fifo_rd_inflight,
@@ -36,7 +38,18 @@ module pk_plx_in_chk #(
     input logic [    1:0] sq_state,
     input logic           sq_prev_done,
     input logic           in_stalled,
-    input logic           seq_stall_end
+    input logic           seq_stall_end,
+    input logic           prs_sum,
+    input logic [   15:0] prs_seq,
+    input logic [   11:0] prs_range,
+    input logic [   15:0] prs_level,
+    input logic [   15:0] prs_weight,
+    input logic [PTR_W:0] fifo_wr_ptr,
+    input logic [PTR_W:0] fifo_rd_ptr,
+    input logic           fifo_rdata_sum,
+    input logic           hd_sum,
+    input logic [   11:0] hd_range,
+    input logic           det_go
 );
 
   default clocking in_cb @(posedge clk);
@@ -124,6 +137,180 @@ module pk_plx_in_chk #(
   else $error("head of sequence %0h inside sweep %0h", hd_seq, in_sw_seq);
 
   // ---------------------------------------------------------------------------
+  // One verdict per record
+  // ---------------------------------------------------------------------------
+  // A verdict leaves two cycles after the beat that decides it, so the port
+  // beats are delayed by as much and each tlast group is judged in step.
+  localparam logic [3:0] TYPE_DET = 4'h1;
+  localparam logic [3:0] TYPE_SUM = 4'h2;
+  localparam logic [1:0] KIND_DET = 2'd1;
+  localparam logic [1:0] KIND_END = 2'd2;
+
+  logic [1:0] chk_beat_q;
+  logic [1:0] chk_last_q;
+  logic [3:0] chk_type_q[2];
+  logic       chk_grp_open;
+  logic [3:0] chk_grp_type;
+  logic       chk_grp_judged;
+
+  wire chk_verdict = in_rec_ok || in_rec_err;
+  wire chk_grp_end = chk_beat_q[1] && chk_last_q[1];
+  wire [3:0] chk_type = chk_grp_open ? chk_grp_type : chk_type_q[1];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_beat_q     <= '0;
+      chk_last_q     <= '0;
+      chk_type_q[0]  <= '0;
+      chk_type_q[1]  <= '0;
+      chk_grp_open   <= 1'b0;
+      chk_grp_type   <= '0;
+      chk_grp_judged <= 1'b0;
+    end else begin
+      chk_beat_q    <= {chk_beat_q[0], s_axis_tvalid && s_axis_tready};
+      chk_last_q    <= {chk_last_q[0], s_axis_tlast};
+      chk_type_q[0] <= s_axis_tdata[63:60];
+      chk_type_q[1] <= chk_type_q[0];
+      if (chk_beat_q[1]) begin
+        chk_grp_open   <= !chk_last_q[1];
+        chk_grp_type   <= chk_type;
+        chk_grp_judged <= !chk_last_q[1] && (chk_grp_judged || chk_verdict);
+      end
+    end
+  end
+
+  a_in_verdict_one :
+  assert property (!(in_rec_ok && in_rec_err))
+  else $error("record counted as accepted and as an error");
+
+  a_in_verdict_beat :
+  assert property (chk_verdict |-> chk_beat_q[1])
+  else $error("verdict without its beat");
+
+  a_in_verdict_once :
+  assert property (chk_verdict |-> !(chk_grp_open && chk_grp_judged))
+  else $error("second verdict for one record");
+
+  a_in_verdict_end :
+  assert property (chk_grp_end |-> (chk_grp_open && chk_grp_judged) || chk_verdict)
+  else $error("record ended without a verdict");
+
+  a_in_verdict_type :
+  assert property (in_rec_ok |-> chk_type == (prs_sum ? TYPE_SUM : TYPE_DET))
+  else $error("record of type %0h accepted as another type", chk_type);
+
+  // ---------------------------------------------------------------------------
+  // Detections
+  // ---------------------------------------------------------------------------
+  // Every accepted detection leaves as one DET item of its sweep or is
+  // consumed in a sweep started with ENABLE clear. The RAM part is counted
+  // from what was written to each slot, the rest from what was read back.
+  logic        chk_out_sweep;
+  logic [15:0] chk_det_ok;
+  logic [15:0] chk_det_sent;
+  logic [15:0] chk_det_skip;
+  logic [15:0] chk_det_read;
+  logic [15:0] chk_det_popped;
+  logic        chk_slot_det[DEPTH];
+  logic [15:0] chk_ram_dets;
+
+  wire chk_det_accept = in_rec_ok && !prs_sum;
+  wire chk_det_sent_now = in_valid && run_in_ready && in_kind == KIND_DET;
+  wire chk_det_skip_now = det_go && !in_enabled;
+  wire [PTR_W:0] chk_fifo_used = fifo_wr_ptr - fifo_rd_ptr;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_out_sweep  <= 1'b0;
+      chk_det_ok     <= '0;
+      chk_det_sent   <= '0;
+      chk_det_skip   <= '0;
+      chk_det_read   <= '0;
+      chk_det_popped <= '0;
+    end else begin
+      if (in_valid && run_in_ready && in_kind == KIND_START) chk_out_sweep <= 1'b1;
+      else if (in_valid && run_in_ready && in_kind == KIND_END) chk_out_sweep <= 1'b0;
+      if (chk_det_accept) chk_det_ok <= chk_det_ok + 16'd1;
+      if (chk_det_sent_now) chk_det_sent <= chk_det_sent + 16'd1;
+      if (chk_det_skip_now) chk_det_skip <= chk_det_skip + 16'd1;
+      if (fifo_rd_inflight && !fifo_rdata_sum) chk_det_read <= chk_det_read + 16'd1;
+      if (seq_pop && !hd_sum) chk_det_popped <= chk_det_popped + 16'd1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (prs_wr) chk_slot_det[fifo_wr_ptr[PTR_W-1:0]] <= !prs_sum;
+  end
+
+  always_comb begin
+    chk_ram_dets = '0;
+    for (int slot = 0; slot < DEPTH; slot++) begin
+      if ((PTR_W + 1)'(slot) < chk_fifo_used) begin
+        chk_ram_dets += 16'(chk_slot_det[PTR_W'(fifo_rd_ptr + slot)]);
+      end
+    end
+  end
+
+  wire [15:0] chk_det_held = chk_ram_dets + 16'(fifo_rd_inflight && !fifo_rdata_sum) +
+      (chk_det_read - chk_det_popped) + 16'(in_valid && in_kind == KIND_DET);
+
+  a_in_dets :
+  assert property (chk_det_ok == chk_det_sent + chk_det_skip + chk_det_held)
+  else $error("%0d detections accepted, %0d sent, %0d consumed, %0d held", chk_det_ok,
+              chk_det_sent, chk_det_skip, chk_det_held);
+
+  a_in_item_kind :
+  assert property (in_valid |-> in_kind != 2'd3)
+  else $error("item of unknown kind");
+
+  a_in_item_order :
+  assert property (in_valid |-> (in_kind == KIND_START) == !chk_out_sweep)
+  else $error("item kind %0d out of START, DET, END order", in_kind);
+
+  // Range and sequence number of each accepted detection, in order
+  localparam RING = 256;
+
+  logic [15:0] chk_ring_seq   [RING];
+  logic [11:0] chk_ring_range [RING];
+  logic [15:0] chk_ring_level [RING];
+  logic [15:0] chk_ring_weight[RING];
+
+  always_ff @(posedge clk) begin
+    if (chk_det_accept) begin
+      chk_ring_seq[chk_det_ok[7:0]]    <= prs_seq;
+      chk_ring_range[chk_det_ok[7:0]]  <= prs_range;
+      chk_ring_level[chk_det_ok[7:0]]  <= prs_level;
+      chk_ring_weight[chk_det_ok[7:0]] <= prs_weight;
+    end
+  end
+
+  wire [7:0] chk_det_out = 8'(chk_det_sent + chk_det_skip);
+
+  a_in_written :
+  assert property (in_rec_ok == prs_wr)
+  else $error("accepted record not written into the FIFO");
+
+  a_in_record_pop :
+  assert property (seq_pop |-> (hd_sum ? !det_go : det_go))
+  else $error("record taken from the FIFO by the wrong path");
+
+  a_in_det_item :
+  assert property (chk_det_sent_now |-> in_range == chk_ring_range[chk_det_out] &&
+                   in_level == chk_ring_level[chk_det_out] &&
+                   in_weight == chk_ring_weight[chk_det_out])
+  else $error("detection item at %0d is not the next accepted detection", in_range);
+
+  a_in_det_sweep :
+  assert property (chk_det_sent_now |-> in_sw_seq == chk_ring_seq[chk_det_out])
+  else $error("detection item at %0d in sweep %0h, accepted in sweep %0h", in_range, in_sw_seq,
+              chk_ring_seq[chk_det_out]);
+
+  a_in_skip_sweep :
+  assert property (chk_det_skip_now |-> hd_range == chk_ring_range[chk_det_out] &&
+                   hd_seq == chk_ring_seq[chk_det_out])
+  else $error("consumed detection at %0d is not the next accepted detection", hd_range);
+
+  // ---------------------------------------------------------------------------
   // Cover points
   // ---------------------------------------------------------------------------
   c_tready_low :
@@ -149,5 +336,7 @@ bind pk_plx_in pk_plx_in_chk #(
     .sq_state    (u_seq.sq_state_q),
     .sq_prev_done(u_seq.sq_prev_done_q),
     .in_stalled   (in_stalled),
-    .seq_stall_end(seq_stall_end)
+    .seq_stall_end(seq_stall_end),
+    .fifo_rdata_sum(fifo_rdata[ENTRY_W-1]),
+    .det_go       (u_seq.det_go)
 );

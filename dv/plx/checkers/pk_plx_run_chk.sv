@@ -29,7 +29,9 @@ module pk_plx_run_chk (
     input logic        run_incomplete,
     input logic        det_take,
     input logic        c_valley,
-    input logic        stale_pop
+    input logic        stale_pop,
+    input logic        cur_active_q,
+    input logic [ 7:0] cur_cells_q
 );
 
   default clocking run_cb @(posedge clk);
@@ -167,6 +169,32 @@ module pk_plx_run_chk (
   a_cells_conserved :
   assert property (take_end |-> chk_cells == chk_dets)
   else $error("%0d detections taken but %0d cells in runs", chk_dets, chk_cells);
+
+  // Cells held in the unit: detections not yet taken from the item buffer,
+  // the current run and a run in the output register
+  logic [15:0] chk_cells_in;
+  logic [15:0] chk_cells_out;
+  logic [15:0] chk_dets_taken;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_cells_in   <= '0;
+      chk_cells_out  <= '0;
+      chk_dets_taken <= '0;
+    end else begin
+      if (in_valid && run_in_ready && in_kind == KIND_BODY) chk_cells_in <= chk_cells_in + 16'd1;
+      if (take_run) chk_cells_out <= chk_cells_out + 16'(run_cells);
+      if (det_take) chk_dets_taken <= chk_dets_taken + 16'd1;
+    end
+  end
+
+  wire [15:0] chk_cells_held = (chk_cells_in - chk_dets_taken) +
+      (cur_active_q ? 16'(cur_cells_q) : 16'd0) +
+      ((run_valid && run_kind == KIND_BODY) ? 16'(run_cells) : 16'd0);
+
+  a_run_cells :
+  assert property (chk_cells_in - chk_cells_out == chk_cells_held)
+  else $error("%0d cells in, %0d out, %0d held", chk_cells_in, chk_cells_out, chk_cells_held);
 
   // No detection between a taken START and the new bank's head
   logic chk_bq_wait;
