@@ -405,10 +405,9 @@ module pk_plx_fin_cells_formal #(
   always_comb begin
     if (live) begin
       c_fin_drop : cover (close_drop);
-      c_fin_record : cover (sym_record);
+      c_fin_drop_pushed : cover (sym_state_q == SYM_QUEUED && sym_lost_q != '0);
       c_fin_reject : cover (sym_state_q == SYM_VERDICT && fin_rejected);
-      c_fin_lost : cover (sym_record && rec_lost != '0);
-      c_fin_carried : cover (sym_record && rec_lost != sym_lost_q);
+      c_fin_record : cover (sym_record);
     end
   end
 

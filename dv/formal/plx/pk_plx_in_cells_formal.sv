@@ -467,11 +467,42 @@ module pk_plx_in_cells_formal #(
   if (PART == 2) begin : g_cover
     always_comb begin
       if (live) begin
-        c_in_det_sent : cover (det_sent && det_sent_q == 16'd1);
+        c_in_det_sent : cover (det_sent && det_sent_q == SUM_W'(1));
         c_in_det_skip : cover (det_skip);
         c_in_error : cover (in_rec_err && grp_type == PLX_TYPE_DET);
-        c_in_fifo_full : cover (s_axis_tvalid && !s_axis_tready);
       end
+    end
+  end
+
+  // The FIFO fills only after 32 records of three beats, so this cover
+  // drives one fixed sweep of detections at full rate into a stalled run
+  // builder to keep the search short.
+  if (PART == 4) begin : g_full
+    logic [1:0] beat_q;
+    logic [PLX_RNG_W-1:0] range_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        beat_q  <= '0;
+        range_q <= '0;
+      end else if (beat_in) begin
+        beat_q  <= s_axis_tlast ? 2'd0 : beat_q + 1'b1;
+        if (s_axis_tlast) range_q <= range_q + 1'b1;
+      end
+    end
+
+    always_comb begin
+      assume (s_axis_tvalid && !run_in_ready && csr_enable && !csr_flush_req);
+      assume (s_axis_tlast == (beat_q == 2'd2));
+      if (beat_q == 2'd0) begin
+        assume (s_axis_tdata == {PLX_TYPE_DET, 4'd0, range_q, 12'd0, 16'h2000, 16'h1000});
+      end else begin
+        assume (s_axis_tdata == 64'd0);
+      end
+    end
+
+    always_comb begin
+      if (live) c_in_fifo_full : cover (s_axis_tvalid && !s_axis_tready);
     end
   end
 

@@ -15,14 +15,15 @@ PLX_CELLS_SBY  := dv/formal/plx/plx_cells.sby
 
 .PHONY: formal-plx formal-plx-all formal-plx-ids formal-plx-lists formal-plx-cells \
         formal-plx-cover formal-plx-cells-all formal-plx-cells-in formal-plx-cells-in-records \
-        formal-plx-cells-in-fifo formal-plx-cells-in-count formal-plx-cells-in-cover \
+        formal-plx-cells-in-fifo formal-plx-cells-in-sweep formal-plx-cells-in-cover \
+        formal-plx-cells-in-full \
         formal-plx-cells-run formal-plx-cells-run-prove formal-plx-cells-run-cover \
-        formal-plx-cells-fin formal-plx-cells-fin-bmc formal-plx-cells-fin-cover
+        formal-plx-cells-fin formal-plx-cells-fin-prove formal-plx-cells-fin-cover
 
 formal-plx:
 	@$(MAKE) --no-print-directory -j2 formal-plx-all
 
-formal-plx-all: formal-plx-ids formal-plx-lists formal-plx-cells formal-plx-cover \
+formal-plx-all: formal-plx-cells-in-full formal-plx-ids formal-plx-lists formal-plx-cells formal-plx-cover \
                 formal-plx-cells-all
 
 # ids: bounded, depth 20 (abc bmc3)
@@ -49,8 +50,8 @@ formal-plx-cover:
 # assumes, and the association's share is formal-plx-cells above.
 formal-plx-cells-all: formal-plx-cells-in formal-plx-cells-run formal-plx-cells-fin
 
-formal-plx-cells-in: formal-plx-cells-in-records formal-plx-cells-in-fifo \
-                     formal-plx-cells-in-count formal-plx-cells-in-cover
+formal-plx-cells-in: formal-plx-cells-in-full formal-plx-cells-in-records \
+                     formal-plx-cells-in-fifo formal-plx-cells-in-sweep formal-plx-cells-in-cover
 
 # records: one verdict per record, item order (k-induction, depth 4)
 formal-plx-cells-in-records:
@@ -62,15 +63,20 @@ formal-plx-cells-in-fifo:
 	@sh dv/formal/prove.sh plx-cells-in-fifo $(PLX_CELLS_SBY) in_fifo \
 	    $(PLX_FORMAL_DIR)/plx_cells_in_fifo
 
-# count: detections accepted, sent, consumed and held (bounded, depth 30)
-formal-plx-cells-in-count:
-	@sh dv/formal/prove.sh plx-cells-in-count $(PLX_CELLS_SBY) in_count \
-	    $(PLX_FORMAL_DIR)/plx_cells_in_count
+# sweep: a symbolic detection leaves in the sweep of its sequence (bounded, depth 20)
+formal-plx-cells-in-sweep:
+	@sh dv/formal/prove.sh plx-cells-in-sweep $(PLX_CELLS_SBY) in_sweep \
+	    $(PLX_FORMAL_DIR)/plx_cells_in_sweep
 
-# reach: a sent and a consumed detection, an error, a full FIFO (cover, depth 120)
+# reach: a sent and a consumed detection, an error (cover, depth 24)
 formal-plx-cells-in-cover:
 	@sh dv/formal/prove.sh plx-cells-in-cover $(PLX_CELLS_SBY) in_cover \
 	    $(PLX_FORMAL_DIR)/plx_cells_in_cover
+
+# reach: a full input FIFO from one fixed sweep (cover, depth 116), started first
+formal-plx-cells-in-full:
+	@sh dv/formal/prove.sh plx-cells-in-full $(PLX_CELLS_SBY) in_full \
+	    $(PLX_FORMAL_DIR)/plx_cells_in_full
 
 formal-plx-cells-run: formal-plx-cells-run-prove formal-plx-cells-run-cover
 
@@ -84,14 +90,14 @@ formal-plx-cells-run-cover:
 	@sh dv/formal/prove.sh plx-cells-run-cover $(PLX_CELLS_SBY) run_cover \
 	    $(PLX_FORMAL_DIR)/plx_cells_run_cover
 
-formal-plx-cells-fin: formal-plx-cells-fin-bmc formal-plx-cells-fin-cover
+formal-plx-cells-fin: formal-plx-cells-fin-prove formal-plx-cells-fin-cover
 
-# fin: closes, verdicts, records and drops (bounded, depth 40, PLOT_MAX = 4)
-formal-plx-cells-fin-bmc:
-	@sh dv/formal/prove.sh plx-cells-fin $(PLX_CELLS_SBY) fin_bmc \
+# fin: closes, verdicts, records and drops (k-induction, depth 4, PLOT_MAX = 4)
+formal-plx-cells-fin-prove:
+	@sh dv/formal/prove.sh plx-cells-fin $(PLX_CELLS_SBY) fin_prove \
 	    $(PLX_FORMAL_DIR)/plx_cells_fin
 
-# reach: a record, a rejection, a drop carried into a record (cover, depth 48)
+# reach: a drop, its count pushed, a rejection and a record (cover, depth 24)
 formal-plx-cells-fin-cover:
 	@sh dv/formal/prove.sh plx-cells-fin-cover $(PLX_CELLS_SBY) fin_cover \
 	    $(PLX_FORMAL_DIR)/plx_cells_fin_cover
