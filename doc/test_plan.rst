@@ -554,6 +554,102 @@ checker ``pk_plx_asc_chk``, which is bound in the unit testbench of
 in each place, which is cheaper in simulation than the harness's comparison
 of every id with every place.
 
+The cells of every accepted detection are followed from the input port to the
+plot records by one proof per unit, which ``make formal-plx`` runs with the
+others and ``make formal-plx-cells-all`` runs alone. The input proofs take
+``pk_plx_in`` at PLOT_MAX = 8, whose FIFO then holds 32 records, because
+PLX_IN_DEPTH follows from PLOT_MAX alone. Every group of beats up to
+``s_axis_tlast`` gets exactly one verdict, counted in CNT_RECORDS when it
+passes the checks and in CNT_INPUT_ERR when it does not, and an accepted
+record has the type of its first beat. A symbolic record, chosen freely by
+the solver, is then followed through the RAM, the read in flight and the
+prefetch buffer. It stays intact and leaves exactly once, and a detection
+leaves as one DET item with its own range, level and weight, or, in a sweep
+that started with ENABLE clear, is consumed without an item. Such a detection
+is counted in CNT_RECORDS and nowhere else, as the Papakura Plot Extractor
+Interface Specification, Section 6.3, says. The items leave in START, DET,
+END order. The run proof shows that the detections taken by ``pk_plx_run``
+equal the cells of the runs it sends plus those it holds in its item buffer,
+its current run and its output register, whatever the levels, the
+configuration and the boundary head, so cuts at valleys, extents and
+boundaries lose and duplicate no cell. The report proof takes ``pk_plx_fin``
+at PLOT_MAX = 4 and follows a symbolic close with the cell count of its store
+entry. It is rejected exactly when it has fewer cells than MIN_CELLS or spans
+fewer sweeps than MIN_SWEEPS, with the values pushed with it. Otherwise it
+leaves as the next record in take order, with that cell count in N and, in
+the lost field, the drops pushed with it plus those carried from rejected
+plots, saturating at 65,535.
+
+The composition rests on the item streams between the units. The input proof
+asserts for every cycle the order and kinds of the items that the run proof
+assumes, and the run proof assumes nothing else of its inputs. The run stream
+that leaves ``pk_plx_run`` is the one whose cells the association proof
+counts, and the closes and store N fields that the association pushes are
+what the report proof takes. The report proof assumes that a closing id is
+not held by the report unit, that an id's store entry keeps its N until the
+id is returned, that a store read is granted only on request, and that the
+qualification values lie in the registers' legal ranges. Within the input
+unit, the FIFO and sequencer invariants proved by the records task are
+assumed by the FIFO task, which proves none of them itself. The composition
+is not yet complete in three places. The association proof is bounded at
+depth 20 and assumes runs of at most 3 cells that rise in range and stay
+inside the live boundaries, which the run proof does not establish
+(``pk_plx_run_chk`` checks the rise and the shape in simulation). The report
+proof models the association's lost count as the drops since the previous
+push, which no proof checks in ``pk_plx_asc``. The input proof takes the end
+of a pass and of a flush only after their start, which the association proof
+does not assert.
+
+The cell tasks, their kind and the times measured with ``make formal-plx``
+on a shared machine are given in the table below. Every task passed, and
+``make formal-plx`` took 2 minutes 44 seconds in all.
+
+====================  =====================  ======================================  ========
+Task                  Kind                   Properties                              Time (s)
+====================  =====================  ======================================  ========
+plx-cells-in-records  k-induction, depth 4   a_in_verdict_one, a_in_verdict_beat,    2
+                                             a_in_verdict_once, a_in_verdict_end,
+                                             a_in_verdict_type, a_in_item_kind,
+                                             a_in_item_order
+plx-cells-in-fifo     k-induction, depth 4   a_in_written, a_in_record_pop,          17
+                                             a_in_det_item
+plx-cells-in-sweep    bounded, depth 20      a_in_det_sweep, a_in_skip_sweep         35
+plx-cells-in-cover    cover, depth 24        A detection sent and one consumed, a    4
+                                             detection record dropped as an error
+plx-cells-in-full     cover, depth 116       A full input FIFO, reached at step 110  143
+plx-cells-run         k-induction, depth 4   a_run_cells                             3
+plx-cells-run-cover   cover, depth 24        Valley, extent and boundary cuts, an    2
+                                             END after three cells, a full item
+                                             buffer
+plx-cells-fin         k-induction, depth 4   a_fin_verdict, a_fin_rejected,          9
+                                             a_fin_cells, a_fin_drops,
+                                             a_fin_waiting
+plx-cells-fin-cover   cover, depth 24        A drop, a push carrying a drop count,   3
+                                             a rejection, a record
+====================  =====================  ======================================  ========
+
+The FIFO fills only after 32 records of three beats, so the full-FIFO cover
+drives one fixed sweep of detections at full rate into a run builder that
+takes nothing. A record that carries a drop count reaches the sink only after
+the plots queued ahead of it, each a store read of PLX_SLOT cycles apart, so
+the report cover stops at the push of that count. The record itself lies
+beyond the depth that a cover reaches in 300 seconds, and the induction
+covers it.
+
+The same properties are concurrent assertions of the same names in
+``pk_plx_in_chk``, ``pk_plx_run_chk`` and ``pk_plx_fin_chk``. In simulation
+every record is checked rather than one symbolic record. ``a_in_det_item``
+and ``a_in_det_sweep`` compare each DET item with the accepted detections
+kept in order, and ``a_fin_cells`` and ``a_fin_drops`` compare each plot
+record with the plots taken and judged before it, reading the cell count of a
+close from its store entry when the report unit takes it. The checkers add
+three counting forms, ``a_in_dets``, ``a_fin_cell_sum`` and
+``a_fin_drop_sum``, which compare the detections and cells taken, sent,
+rejected and held, and the last of which stops once a lost count has
+saturated. These three checkers are bound in the unit testbenches. The
+top-level testbench does not list them, so the top-level runs reported for
+them add their files through ``PLX_EXTRA``.
+
 9 Plot extractor
 ================
 
