@@ -3,8 +3,7 @@
 // =============================================================================
 
 module pk_plx_fin_cells_formal #(
-    parameter PLOT_MAX = 4,
-    parameter PART     = 0
+    parameter PLOT_MAX = 4
 ) (
     input logic clk,
     input logic rst_n,
@@ -104,9 +103,11 @@ module pk_plx_fin_cells_formal #(
   wire id_return = fin_id_free && asc_id_ready;
 
   // The qualification values are those of the registers, whose writes are
-  // checked against the legal ranges. Only the fields that qualification
-  // reads are left free in the store entry. The sums only feed the centroid
-  // dividers and are held at SW = 1 to keep the solver off the divisions.
+  // checked against the legal ranges. Only the cell count and the low five
+  // bits of the first and last sequence numbers are left free in the store
+  // entry, which is all that qualification reads. The sums only feed the
+  // centroid dividers and are held at SW = 1 to keep the solver off the
+  // divisions.
   logic [PLX_ST_W-1:0] st_fixed;
 
   always_comb begin

@@ -3,8 +3,7 @@
 // =============================================================================
 
 module pk_plx_run_cells_formal #(
-    parameter PLOT_MAX = 8,
-    parameter PART     = 0
+    parameter PLOT_MAX = 8
 ) (
     input logic clk,
     input logic rst_n,
