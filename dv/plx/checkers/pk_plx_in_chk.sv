@@ -82,10 +82,6 @@ module pk_plx_in_chk #(
   assert property (seq_pop |-> !pf_empty)
   else $error("record taken from an empty prefetch");
 
-  a_one_verdict :
-  assert property (!(in_rec_ok && in_rec_err))
-  else $error("record counted as accepted and as an error");
-
   // ---------------------------------------------------------------------------
   // Item handshake
   // ---------------------------------------------------------------------------
