@@ -39,6 +39,21 @@ from .records import stream_beats
 STALL_IDLE = 65536
 EDGE_MARGIN = 16
 
+# Cycles from the acceptance of the first beat of a sweep's opening record to
+# the sweep start, with no sweep in progress, no flush due and the input FIFO
+# empty (Plot Extractor Interface Specification, Section 3.2).
+SWEEP_START_LAG = 7
+
+
+class RaceAnchor(str):
+    """A ``c<n>`` anchor placed against an event inside the extractor.
+
+    The event is a sweep start or a pass end, which may lie close to a
+    record. The scene puts the write on the side of that record where the
+    specification's outcome places it, so the gap check of other cycle
+    anchors does not apply.
+    """
+
 
 class CaseFolder:
     def __init__(self, name, seed, records, params=None, notes=()):
@@ -150,7 +165,7 @@ def scene_folder(scene):
             elif name == "IRQ":
                 folder.check_irq(anchor, model.irq)
             else:
-                if anchor.startswith("c") and index < total:
+                if anchor.startswith("c") and index < total and not isinstance(anchor, RaceAnchor):
                     assert offered[index - 1] + EDGE_MARGIN <= int(anchor[1:]) \
                         <= offered[index] - EDGE_MARGIN, "write %s not between records" % anchor
                 err = model.write(name, value)

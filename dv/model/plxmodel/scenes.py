@@ -11,9 +11,10 @@ threshold BASE.
 """
 from dataclasses import dataclass, field
 
-from . import regs
+from . import casefile, regs
+from .casefile import SWEEP_START_LAG, RaceAnchor
 from .model import REPORT_HELD
-from .records import FLAG_MERGED, FLAG_OVERFLOW, StreamBuilder, Summary
+from .records import BEATS, FLAG_MERGED, FLAG_OVERFLOW, StreamBuilder, Summary
 from .scene import (CircularScan, Scene, SectorScan, Target, TimeBase,
                     cfar_set, q610)
 
@@ -57,6 +58,12 @@ SEEDS = {
     "plx_err_level":        7134,
     "plx_extent_first":     7135,
     "plx_irq":              7136,
+    "plx_start_write":      7137,
+    "plx_start_enable":     7138,
+    "plx_flush_pass_end":   7139,
+    "plx_stall_beat":       7140,
+    "plx_flush_waiting":    7141,
+    "plx_irq_clear_flush":  7142,
 }
 
 # Review rows that each scene covers
@@ -1014,5 +1021,225 @@ def plx_split_drop(seed=SEEDS["plx_split_drop"]):
     return PlxScene("plx_split_drop", seed, build.records,
                     settings(GAP_R=0, SPLIT_DROP=0), events=events)
 
+
+# -----------------------------------------------------------------------------
+# Writes raced against a sweep start
+# -----------------------------------------------------------------------------
+RACE_OFFSETS = (-1, 0, 1)
+
+# The APB host puts a c<n> write in its setup phase in cycle n, so its access
+# cycle is n + 1.
+ACCESS_LAG = 1
+
+
+def start_write(records, opening, offset, name, value):
+    """A write whose access cycle lies `offset` cycles from a sweep start.
+
+    The sweep is the one opened by record `opening`, which must find the
+    extractor idle. A write that ends before the start cycle is in force for
+    that sweep, and one in or after the start cycle only for the next.
+    """
+    at = records[opening].cycle + SWEEP_START_LAG + offset - ACCESS_LAG
+    position = opening if offset < 0 else opening + 1
+    return (position, RaceAnchor("c%d" % at), name, value)
+
+
+def start_race_rows(name, first):
+    """Sweeps before, at and after the raced start, and the old and new values.
+
+    Each row is a list of detections. The middle sweep is the raced one, and
+    the two values give different plots whichever sweep takes the new one.
+    """
+    if name == "GAP_R":
+        pair = spots([first, first + 1, first + 3, first + 4])
+        return [[], pair, pair], 0, 2
+    if name == "SPLIT_DROP":
+        valley = cells(first, (4.0, 2.5, 4.0))
+        return [[], valley, valley], 0, q610(1.0)
+    if name == "MIN_CELLS":
+        return [cells(first, (3.0, 3.0, 3.0)), [], []], 1, 5
+    if name == "EXT_AZ":
+        return [spots([first, first + 1]), spots([first, first + 1]), []], 255, 1
+    if name == "GAP_AZ":
+        return [spots([first]), [], spots([first])], 0, 2
+    raise ValueError(name)
+
+
+START_RACED = ("GAP_R", "SPLIT_DROP", "MIN_CELLS", "EXT_AZ", "GAP_AZ")
+
+
+def plx_start_write(seed=SEEDS["plx_start_write"], raced=START_RACED):
+    """Configuration writes one cycle before, in and one cycle after a sweep start.
+
+    Every register is raced at each offset in a block of its own, which
+    ends with three empty sweeps so that no plot outlives it. The raced
+    register gets its old value back before the next block.
+    """
+    build = StreamBuilder(seq=300, azimuth=0x7800, cells=512)
+    lead_in(build)
+    blocks = []
+    for index, (name, offset) in enumerate((n, o) for n in raced for o in RACE_OFFSETS):
+        rows, old, new = start_race_rows(name, 32 + 16 * index)
+        begin = len(build.records)
+        build.sweep(rows[0]).advance(16)
+        opening = len(build.records)
+        for row in rows[1:]:
+            build.sweep(row).advance(16)
+        empties(build, 3, 16)
+        blocks.append((name, offset, old, new, begin, opening))
+    records = pace(build.records)
+
+    events = []
+    previous = None
+    for name, offset, old, new, begin, opening in blocks:
+        if previous:
+            events.append(write_between(records, begin, *previous))
+        events.append(start_write(records, opening, offset, name, new))
+        previous = (name, old)
+    races = {offset: len(raced) for offset in RACE_OFFSETS}
+    params = {"start_cfg_before": races[-1], "start_cfg_at": races[0],
+              "start_cfg_after": races[1], "start_enable_at": 0}
+    values = {name: start_race_rows(name, 0)[1] for name in raced}
+    return PlxScene("plx_start_write", seed, records, settings(**values),
+                    events=events, params=params)
+
+
+def plx_start_enable(seed=SEEDS["plx_start_enable"]):
+    """ENABLE cleared and set again, each write in the cycle a sweep starts.
+
+    The sweep that starts with the clear is still processed and the flush
+    follows its pass. The sweep that starts with the set is consumed, and
+    the next one starts enabled and incomplete. The pair is made twice.
+    """
+    build = StreamBuilder(seq=0xFFF0, azimuth=0x0200, cells=512)
+    lead_in(build)
+    target = cells(120, (3.0, 4.0, 3.5)) + spots([260])
+    openings = []
+    for _ in range(2):
+        for _ in range(2):
+            build.sweep(target).advance(16)
+        openings.append(len(build.records))
+        build.sweep(target).advance(16)
+        disabled = len(build.records)
+        for _ in range(2):
+            build.sweep(target).advance(16)
+        openings.append(len(build.records))
+        for _ in range(3):
+            build.sweep(target).advance(16)
+    empties(build, 2, 16)
+    records = pace(build.records)
+
+    # FLUSH alone while the list is empty and ENABLE is clear
+    flush = write_between(records, disabled, "CTRL", regs.CTRL_FLUSH)
+    values = [0, regs.CTRL_ENABLE] * 2
+    events = [start_write(records, opening, 0, "CTRL", value)
+              for opening, value in zip(openings, values)]
+    params = {"start_cfg_before": 0, "start_cfg_at": 0, "start_cfg_after": 0,
+              "start_enable_at": len(events)}
+    events.append(flush)
+    return PlxScene("plx_start_enable", seed, records, settings(),
+                    events=events, params=params)
+
+
+def plx_flush_pass_end(seed=SEEDS["plx_flush_pass_end"], offsets=range(1, 49),
+                       name="plx_flush_pass_end", meets=1):
+    """FLUSH written at every cycle over the end of a pass, one write per sweep.
+
+    Each raced sweep holds two targets, and the next sweep, an empty one,
+    follows its summary at once, so that it waits at the end of the pass.
+    The write moves one cycle later from pair to pair, and the testbench
+    counts the write that meets the end of the pass. The model places every
+    flush before the waiting sweep, as the specification does for a write at
+    or before the end of the pass. A flush after the empty sweep would close
+    the same plots with the same records, so the records do not show which
+    write met the end of the pass, and the testbench asserts the order.
+    """
+    build = StreamBuilder(seq=0x2200, azimuth=0x1000, cells=512)
+    lead_in(build)
+    target = cells(80, (3.0, 4.0, 3.0)) + spots([300])
+    waiting = []
+    for _ in offsets:
+        build.sweep(target).advance(16)
+        waiting.append(len(build.records))
+        build.sweep([]).advance(16)
+    empties(build, 1, 16)
+    records = pace(build.records)
+    for position in waiting:
+        records[position].cycle = records[position - 1].cycle + BEATS
+    flush = regs.CTRL_ENABLE | regs.CTRL_FLUSH
+    events = []
+    for position, offset in zip(waiting, offsets):
+        at = records[position - 1].cycle + SWEEP_START_LAG + offset - ACCESS_LAG
+        events.append((position, RaceAnchor("c%d" % at), "CTRL", flush))
+    return PlxScene(name, seed, records, settings(GAP_AZ=15),
+                    events=events, params={"flush_pass_end_min": meets})
+
+
+def plx_flush_waiting(seed=SEEDS["plx_flush_waiting"]):
+    """FLUSH written early in the pass, so that the flush and the next sweep both wait."""
+    return plx_flush_pass_end(seed, offsets=range(1, 6), name="plx_flush_waiting", meets=0)
+
+
+def plx_stall_beat(seed=SEEDS["plx_stall_beat"]):
+    """A beat offered in the cycle the open sweep would stall, with a flush due.
+
+    The sweep's records stop inside the sweep, FLUSH is written during the
+    pause, and the next record of the sweep comes after exactly the idle
+    count of a stall. The sweep does not stall, so it ends at its summary
+    and the flush follows its pass.
+    """
+    build = StreamBuilder(seq=610, azimuth=0x2400, cells=512)
+    lead_in(build)
+    target = cells(300, (3.0, 4.0, 4.5, 3.5))
+    for _ in range(2):
+        build.sweep(target).advance(16)
+    pause = len(build.records) + 2
+    for _ in range(3):
+        build.sweep(target).advance(16)
+    empties(build, 3, 16)
+    records = pace(build.records)
+    last_beat = records[pause - 1].cycle + BEATS - 1
+    delay(records, pause, last_beat + casefile.STALL_IDLE + 1 - records[pause].cycle)
+    flush_at = last_beat + casefile.STALL_IDLE // 2
+    events = [(pause, "c%d" % flush_at, "CTRL", regs.CTRL_ENABLE | regs.CTRL_FLUSH)]
+    return PlxScene("plx_stall_beat", seed, records, settings(), events=events,
+                    params={"watchdog": 2 * casefile.STALL_IDLE})
+
+
+def plx_irq_clear_flush(seed=SEEDS["plx_irq_clear_flush"], writes=16):
+    """FLUSH_DONE cleared at every cycle around the end of a flush.
+
+    Each of three flushes of six plots is followed by a train of clears.
+    The APB host needs three cycles per access, so the trains start one
+    cycle apart and together meet every cycle. The last clears come after
+    the flush, so FLUSH_DONE ends clear in the model and in the block, and
+    the testbench asserts that a clear that met the event left the bit set.
+    """
+    build = StreamBuilder(seq=420, azimuth=0x3300, cells=512)
+    lead_in(build)
+    row = spots([40 + 60 * k for k in range(6)])
+    flushed = []
+    for _ in range(3):
+        for _ in range(2):
+            build.sweep(row).advance(16)
+        flushed.append(len(build.records))
+    build.sweep(row).advance(16)
+    empties(build, 2, 16)
+    records = pace(build.records)
+    for position in flushed:
+        delay(records, position, 4 * writes)
+    flush = regs.CTRL_ENABLE | regs.CTRL_FLUSH
+    events = []
+    for phase, position in enumerate(flushed):
+        start = records[position - 1].cycle + SWEEP_GAP // 2
+        events.append((position, "c%d" % start, "CTRL", flush))
+        events += [(position, "c%d" % (start + 3 + phase + 3 * k), "IRQ_STATUS",
+                    regs.IRQ_FLUSH_DONE) for k in range(writes)]
+    return PlxScene("plx_irq_clear_flush", seed, records, settings(GAP_AZ=3),
+                    events=events, params={"flush_end_clear_min": 1})
+
+# Named cases that fail on the RTL run in test-plx alone until they pass,
+# because coverage-plx fails on any failing run.
+FAILING = ("plx_flush_pass_end",)
 
 SCENES = {name: globals()[name] for name in SEEDS}
