@@ -713,7 +713,7 @@ does not assert.
 
 The cell tasks, their kind and the times measured with ``make formal-plx``
 on a shared machine are given in the table below. Every task passed, and
-``make formal-plx`` took 2 minutes 44 seconds in all.
+``make formal-plx`` took 3 minutes 23 seconds in all.
 
 ====================  =====================  ======================================  ========
 Task                  Kind                   Properties                              Time (s)
@@ -722,17 +722,17 @@ plx-cells-in-records  k-induction, depth 4   a_in_verdict_one, a_in_verdict_beat
                                              a_in_verdict_once, a_in_verdict_end,
                                              a_in_verdict_type, a_in_item_kind,
                                              a_in_item_order
-plx-cells-in-fifo     k-induction, depth 4   a_in_written, a_in_record_pop,          17
+plx-cells-in-fifo     k-induction, depth 4   a_in_written, a_in_record_pop,          18
                                              a_in_det_item
-plx-cells-in-sweep    bounded, depth 20      a_in_det_sweep, a_in_skip_sweep         35
+plx-cells-in-sweep    bounded, depth 20      a_in_det_sweep, a_in_skip_sweep         31
 plx-cells-in-cover    cover, depth 24        A detection sent and one consumed, a    4
                                              detection record dropped as an error
-plx-cells-in-full     cover, depth 116       A full input FIFO, reached at step 110  143
+plx-cells-in-full     cover, depth 116       A full input FIFO, reached at step 110  132
 plx-cells-run         k-induction, depth 4   a_run_cells                             3
-plx-cells-run-cover   cover, depth 24        Valley, extent and boundary cuts, an    2
+plx-cells-run-cover   cover, depth 24        Valley, extent and boundary cuts, an    1
                                              END after three cells, a full item
                                              buffer
-plx-cells-fin         k-induction, depth 4   a_fin_verdict, a_fin_rejected,          9
+plx-cells-fin         k-induction, depth 4   a_fin_verdict, a_fin_rejected,          10
                                              a_fin_cells, a_fin_drops,
                                              a_fin_waiting
 plx-cells-fin-cover   cover, depth 24        A drop, a push carrying a drop count,   3
