@@ -17,15 +17,22 @@ PLX_FORMAL_DIR := $(BUILD_DIR)/formal
 PLX_FORMAL_SBY := dv/formal/plx/plx_asc.sby
 PLX_IDS_SBY    := dv/formal/plx/plx_ids.sby
 PLX_LISTS_SBY  := dv/formal/plx/plx_lists.sby
+PLX_CELLS_SBY  := dv/formal/plx/plx_cells.sby
 
 .PHONY: formal-plx formal-plx-all formal-plx-ids formal-plx-lists formal-plx-cells \
         formal-plx-cover formal-plx-ids-prove formal-plx-ids-bmc formal-plx-ids-cover \
-        formal-plx-lists-prove formal-plx-lists-bmc formal-plx-lists-cover
+        formal-plx-lists-prove formal-plx-lists-bmc formal-plx-lists-cover \
+        formal-plx-cells-all formal-plx-cells-in formal-plx-cells-in-records \
+        formal-plx-cells-in-fifo formal-plx-cells-in-sweep formal-plx-cells-in-cover \
+        formal-plx-cells-in-full \
+        formal-plx-cells-run formal-plx-cells-run-prove formal-plx-cells-run-cover \
+        formal-plx-cells-fin formal-plx-cells-fin-prove formal-plx-cells-fin-cover
 
 formal-plx:
 	@$(MAKE) --no-print-directory -j2 formal-plx-all
 
-formal-plx-all: formal-plx-ids formal-plx-lists formal-plx-cells formal-plx-cover
+formal-plx-all: formal-plx-cells-in-full formal-plx-ids formal-plx-lists formal-plx-cells formal-plx-cover \
+                formal-plx-cells-all
 
 # -----------------------------------------------------------------------------
 # Ids: every id in exactly one place
@@ -71,3 +78,63 @@ formal-plx-cells:
 # written list, an id reused after a close (cover, depth 40)
 formal-plx-cover:
 	@sh dv/formal/prove.sh plx-cover $(PLX_FORMAL_SBY) pass_cover $(PLX_FORMAL_DIR)/plx_cover
+
+# -----------------------------------------------------------------------------
+# Cell conservation from the input port to the plot records
+# -----------------------------------------------------------------------------
+# These proofs take pk_plx_in, pk_plx_run and pk_plx_fin alone, the report
+# unit at PLOT_MAX = 4. Each proves the item stream that the next one
+# assumes, and the association's share is formal-plx-cells above.
+formal-plx-cells-all: formal-plx-cells-in formal-plx-cells-run formal-plx-cells-fin
+
+formal-plx-cells-in: formal-plx-cells-in-full formal-plx-cells-in-records \
+                     formal-plx-cells-in-fifo formal-plx-cells-in-sweep formal-plx-cells-in-cover
+
+# records: one verdict per record, item order (k-induction, depth 4)
+formal-plx-cells-in-records:
+	@sh dv/formal/prove.sh plx-cells-in-records $(PLX_CELLS_SBY) in_records \
+	    $(PLX_FORMAL_DIR)/plx_cells_in_records
+
+# fifo: one symbolic record through the FIFO (k-induction, depth 4)
+formal-plx-cells-in-fifo:
+	@sh dv/formal/prove.sh plx-cells-in-fifo $(PLX_CELLS_SBY) in_fifo \
+	    $(PLX_FORMAL_DIR)/plx_cells_in_fifo
+
+# sweep: a symbolic detection leaves in the sweep of its sequence (bounded, depth 20)
+formal-plx-cells-in-sweep:
+	@sh dv/formal/prove.sh plx-cells-in-sweep $(PLX_CELLS_SBY) in_sweep \
+	    $(PLX_FORMAL_DIR)/plx_cells_in_sweep
+
+# reach: a sent and a consumed detection, an error (cover, depth 24)
+formal-plx-cells-in-cover:
+	@sh dv/formal/prove.sh plx-cells-in-cover $(PLX_CELLS_SBY) in_cover \
+	    $(PLX_FORMAL_DIR)/plx_cells_in_cover
+
+# reach: a full input FIFO from one fixed sweep (cover, depth 116), started first
+formal-plx-cells-in-full:
+	@sh dv/formal/prove.sh plx-cells-in-full $(PLX_CELLS_SBY) in_full \
+	    $(PLX_FORMAL_DIR)/plx_cells_in_full
+
+formal-plx-cells-run: formal-plx-cells-run-prove formal-plx-cells-run-cover
+
+# run: cells of detections and runs (k-induction, depth 4)
+formal-plx-cells-run-prove:
+	@sh dv/formal/prove.sh plx-cells-run $(PLX_CELLS_SBY) run_prove \
+	    $(PLX_FORMAL_DIR)/plx_cells_run
+
+# reach: valley, extent and boundary cuts, a full item buffer (cover, depth 24)
+formal-plx-cells-run-cover:
+	@sh dv/formal/prove.sh plx-cells-run-cover $(PLX_CELLS_SBY) run_cover \
+	    $(PLX_FORMAL_DIR)/plx_cells_run_cover
+
+formal-plx-cells-fin: formal-plx-cells-fin-prove formal-plx-cells-fin-cover
+
+# fin: closes, verdicts, records and drops (k-induction, depth 4, PLOT_MAX = 4)
+formal-plx-cells-fin-prove:
+	@sh dv/formal/prove.sh plx-cells-fin $(PLX_CELLS_SBY) fin_prove \
+	    $(PLX_FORMAL_DIR)/plx_cells_fin
+
+# reach: a drop, its count pushed, a rejection and a record (cover, depth 24)
+formal-plx-cells-fin-cover:
+	@sh dv/formal/prove.sh plx-cells-fin-cover $(PLX_CELLS_SBY) fin_cover \
+	    $(PLX_FORMAL_DIR)/plx_cells_fin_cover
