@@ -12,7 +12,8 @@
 #   detector          N = 8, sweep buffer of 32 cells (L = 24 to 32)
 #   ingest            sweep buffer of 8 cells (L = 4 to 8), M = 1 to 16
 #   report            N = 8, detection FIFO of 4 records, summary queue of 2
-#   plx               PLOT_MAX = 8, association unit alone
+#   plx               PLOT_MAX = 8 (association, input, run and list reader),
+#                     PLOT_MAX = 4 (id pool and report unit)
 
 FORMAL_DIR   ?= $(BUILD_DIR)/formal
 FORMAL_JOBS  ?= 8
