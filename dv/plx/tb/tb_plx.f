@@ -4,3 +4,7 @@ dv/plx/tb/tb_plx.sv
 dv/plx/checkers/pk_plx_port_chk.sv
 dv/plx/checkers/pk_plx_asc_chk.sv
 dv/plx/checkers/pk_plx_start_probe.sv
+dv/plx/checkers/pk_plx_in_chk.sv
+dv/plx/checkers/pk_plx_run_chk.sv
+dv/plx/checkers/pk_plx_fin_chk.sv
+dv/plx/checkers/pk_plx_csr_chk.sv
