@@ -579,6 +579,7 @@ module pk_plx_asc_end #(
   wire fin_ext;
   wire age_close;
   wire full;
+  wire split_close;
   wire alloc_now;
   wire emit;
   wire [HELD_W-1:0] emit_entry;
@@ -594,34 +595,41 @@ module pk_plx_asc_end #(
   assign fin_ext = s6_fin && (f_type_s6 == FIN_EXT);
   assign age_close = fin_age && f_age_close_s6;
   assign full = (open_cnt >= OPEN_MAX);
-  assign alloc_now = (fin_new && !full) || (fin_ext && f_split_s6);
-  assign emit = (fin_age && !f_age_close_s6) || alloc_now || fin_ext;
-  assign emit_id = alloc_now ? id_alloc_id : f_id_s6;
 
+  // A split plot closes in its finish cycle and its successor takes an id
+  // in the empty slot after it. A split close dropped at a full queue thus
+  // returns its id before the allocation, which the id budget needs when
+  // PLOT_MAX plots are open and the queue is full.
+  assign split_close = fin_ext && f_split_s6;
+  assign alloc_now = (fin_new && !full) || e_split_hold_q;
+  assign emit = (fin_age && !f_age_close_s6) || (fin_new && !full) || fin_ext;
+  assign emit_id = fin_new ? id_alloc_id : f_id_s6;
+
+  // The successor's id replaces that of the split plot in the held entry.
   assign emit_entry = fin_age ?
       {f_lazy_s6, o_first, f_age_s6, f_hi_s6, f_lo_s6, f_id_s6} :
-      {1'b0, alloc_now ? sw_seq : o_first,
+      {1'b0, (fin_new || f_split_s6) ? sw_seq : o_first,
        {PLX_AGE_W{1'b0}}, f_rhi_s6, f_rlo_s6, emit_id};
 
   // store port, ahead of the pass reads
   assign st_busy = (s6_fin && !fin_age) || e_split_hold_q;
-  assign st_wr = alloc_now || (fin_ext && !f_split_s6) || e_split_hold_q;
-  assign st_wr_id = e_split_hold_q ? f_id_s6 : emit_id;
-  assign st_wr_data = e_split_hold_q ? split_entry : (alloc_now ? new_entry : ext_entry);
+  assign st_wr = alloc_now || fin_ext;
+  assign st_wr_id = alloc_now ? id_alloc_id : f_id_s6;
+  assign st_wr_data = split_close ? split_entry : (fin_ext ? ext_entry : new_entry);
   assign id_alloc = alloc_now;
 
   // at most one close per cycle
-  assign close_req = s6_cls || age_close || e_split_hold_q;
+  assign close_req = s6_cls || age_close || split_close;
   assign close_id = s6_cls ? e_cls_id_s6 : f_id_s6;
   assign close_flags = s6_cls ? e_cls_flags_s6 :
-                       e_split_hold_q ? flag_split :
+                       split_close ? flag_split :
                        (f_lazy_s6 ? flag_inc : {PLX_PFLAGS_W{1'b0}});
 
   assign free_valid = s6_free;
   assign free_id = e_free_id_s6;
   assign new_plot = alloc_now;
 
-  // A split close leaves room in the cycle its successor takes it.
+  // The open count dips for the cycle between a split close and its successor.
   assign closed = s6_cls || age_close || (fin_ext && f_split_s6);
   assign plot_full = fin_new && full;
 
@@ -630,7 +638,7 @@ module pk_plx_asc_end #(
       e_split_hold_q <= 1'b0;
       e_tail_q       <= 1'b0;
     end else begin
-      e_split_hold_q <= fin_ext && f_split_s6;
+      e_split_hold_q <= split_close;
       e_tail_q       <= s6_end;
     end
   end
@@ -642,6 +650,7 @@ module pk_plx_asc_end #(
   // above it has a plot on its other side. A group keeps its lowest boundary.
   reg e_held_q;
   reg [HELD_W-1:0] e_held_entry_q;
+  wire [HELD_W-1:0] held_entry;
   reg e_grp_q;
   reg e_grp_below_q;
   reg [PLX_RNG_W-1:0] e_grp_pos_q;
@@ -653,8 +662,10 @@ module pk_plx_asc_end #(
   assign grp_open = e_grp_q && !emit;
 
   assign list_wr = (emit || e_tail_q) && e_held_q;
+  assign held_entry = e_split_hold_q ?
+      {e_held_entry_q[HELD_W-1:PLX_ID_W], id_alloc_id} : e_held_entry_q;
   assign list_wr_data = {
-    keep ? e_grp_pos_q : {PLX_RNG_W{1'b0}}, keep ? e_grp_kind_q : 1'b0, keep, e_held_entry_q
+    keep ? e_grp_pos_q : {PLX_RNG_W{1'b0}}, keep ? e_grp_kind_q : 1'b0, keep, held_entry
   };
   assign bq_wr = keep && e_held_q;
   assign bq_wr_data = {e_grp_kind_q, e_grp_pos_q};
@@ -688,6 +699,8 @@ module pk_plx_asc_end #(
   always @(posedge clk) begin
     if (emit) begin
       e_held_entry_q <= emit_entry;
+    end else if (e_split_hold_q) begin
+      e_held_entry_q <= held_entry;
     end
   end
 

@@ -411,6 +411,40 @@ module pk_plx_asc_chk #(
   else $error("cells lost or counted twice: %0d in, %0d open, %0d closed, %0d dropped, %0d lost",
               chk_cells_in, chk_cells_open, chk_cells_closed, chk_cells_dropped, chk_cells_full);
 
+  // ---------------------------------------------------------------------------
+  // Id budget
+  // ---------------------------------------------------------------------------
+  // Open plots own at most PLOT_MAX ids in every cycle, inside a pass too,
+  // and closed plots at most PLOT_MAX until their ids come back, so every
+  // allocation leaves one of the 2 PLOT_MAX ids free.
+  logic [PLX_ID_W:0] chk_closed_cnt;
+
+  always_comb begin
+    chk_closed_cnt = '0;
+    for (int id = 0; id < IDS; id++) chk_closed_cnt += (chk_own[id] == OWN_CLOSED);
+  end
+
+  a_open_ids_count :
+  assert property (pk_plx_asc.asc_open == chk_open_cnt)
+  else $error("open count %0d differs from the %0d open ids", pk_plx_asc.asc_open, chk_open_cnt);
+
+  a_open_ids :
+  assert property (chk_open_cnt <= PLOT_MAX)
+  else $error("%0d ids owned by open plots, more than PLOT_MAX", chk_open_cnt);
+
+  a_closed_ids :
+  assert property (chk_closed_cnt <= PLOT_MAX)
+  else $error("%0d ids owned by closed plots, more than PLOT_MAX", chk_closed_cnt);
+
+  // OPEN is final once the pass or flush has reported its end.
+  a_open_idle :
+  assert property (pk_plx_asc.asc_idle |=> $stable(pk_plx_asc.asc_open))
+  else $error("open count changed outside a pass or flush");
+
+  a_alloc_budget :
+  assert property (pk_plx_asc.id_alloc |-> chk_open_cnt < PLOT_MAX)
+  else $error("new plot while PLOT_MAX ids are owned by open plots");
+
 endmodule
 
 bind pk_plx_asc pk_plx_asc_chk #(
