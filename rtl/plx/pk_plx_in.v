@@ -119,6 +119,7 @@ module pk_plx_in #(
   // Parser
   // ---------------------------------------------------------------------------
   wire [1:0] prs_inflight;
+  wire prs_rec;
   wire prs_wr;
   wire prs_sum;
   wire prs_end_prev;
@@ -141,6 +142,7 @@ module pk_plx_in #(
       .s_axis_tdata (s_axis_tdata),
       .s_axis_tlast (s_axis_tlast),
       .prs_inflight (prs_inflight),
+      .prs_rec      (prs_rec),
       .prs_wr       (prs_wr),
       .prs_sum      (prs_sum),
       .prs_end_prev (prs_end_prev),
@@ -300,6 +302,10 @@ module pk_plx_in #(
   // ---------------------------------------------------------------------------
   // Sequencer
   // ---------------------------------------------------------------------------
+  wire seq_sweep;
+  wire seq_can_start;
+  wire rec_waiting;
+
   pk_plx_in_seq #(
       .PLOT_MAX(PLOT_MAX)
   ) u_seq (
@@ -346,10 +352,18 @@ module pk_plx_in #(
       .in_cfg_min_cells (in_cfg_min_cells),
       .in_cfg_min_sweeps(in_cfg_min_sweeps),
       .in_enabled       (in_enabled),
-      .in_sweep         (in_sweep),
+      .in_sweep         (seq_sweep),
       .in_flush         (in_flush),
       .asc_flush_done   (asc_flush_done),
-      .asc_pass_done    (asc_pass_done)
+      .asc_pass_done    (asc_pass_done),
+      .seq_can_start    (seq_can_start)
   );
+
+
+  // A sweep starts with its first record when no pass or flush holds it, so
+  // SWEEP rises in the cycle after that record's last beat and does not wait
+  // for the record to reach the sequencer through the FIFO.
+  assign rec_waiting = prs_rec || prs_wr || fifo_has_data || fifo_rd_inflight || !pf_empty;
+  assign in_sweep = seq_sweep || (seq_can_start && rec_waiting);
 
 endmodule

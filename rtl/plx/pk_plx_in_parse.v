@@ -12,6 +12,7 @@ module pk_plx_in_parse #(
     s_axis_tdata,
     s_axis_tlast,
     prs_inflight,
+    prs_rec,
     prs_wr,
     prs_sum,
     prs_end_prev,
@@ -49,6 +50,7 @@ module pk_plx_in_parse #(
   input wire [PLX_AXIS_W-1:0] s_axis_tdata;
   input wire s_axis_tlast;
   output wire [1:0] prs_inflight;
+  output wire prs_rec;
   output reg prs_wr;
   output reg prs_sum;
   output reg prs_end_prev;
@@ -189,6 +191,8 @@ module pk_plx_in_parse #(
   wire rec_ok = rec_done && !err_order && !err_level && !err_ended;
   wire rec_err = err_type || err_short || err_long || (rec_done && !rec_ok);
   wire end_prev = sw_active_q && !same_sweep;
+
+  assign prs_rec = rec_ok;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -51,7 +51,8 @@ module pk_plx_in_seq #(
     in_sweep,
     in_flush,
     asc_flush_done,
-    asc_pass_done
+    asc_pass_done,
+    seq_can_start
 );
 
   `include "pk_plx_defs.vh"
@@ -122,6 +123,7 @@ module pk_plx_in_seq #(
   output reg in_flush;
   input wire asc_flush_done;
   input wire asc_pass_done;
+  output wire seq_can_start;
 
   // ---------------------------------------------------------------------------
   // State
@@ -160,6 +162,7 @@ module pk_plx_in_seq #(
   assign seq_pop = sum_go || det_go;
   assign seq_stall_end = stall_go;
   assign in_sweep = (sq_state_q == SQ_SWEEP) || (sq_state_q == SQ_PASS);
+  assign seq_can_start = idle && !flush_due;
 
   // Registers with exclusive loads take an explicit next value with the hold
   // as its default, to keep an unknown default out of the reference of the

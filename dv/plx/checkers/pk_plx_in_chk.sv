@@ -137,6 +137,26 @@ module pk_plx_in_chk #(
   c_stall_end :
   cover property (seq_stall_end);
 
+  // ---------------------------------------------------------------------------
+  // STATUS.SWEEP
+  // ---------------------------------------------------------------------------
+  // A record that passed its checks starts its sweep at once when no pass or
+  // flush holds it, so SWEEP must not read low while it travels through the
+  // FIFO to the sequencer.
+  logic chk_rec_waiting;
+
+  assign chk_rec_waiting = pk_plx_in.u_parse.rec_ok || prs_wr || (fifo_count != '0) ||
+      fifo_rd_inflight || !pf_empty;
+
+  a_sweep_waiting :
+  assert property (sq_state == SQ_IDLE && !pk_plx_in.u_seq.flush_due && chk_rec_waiting |->
+                   in_sweep)
+  else $error("SWEEP low while a record of a startable sweep waits");
+
+  a_sweep_until_pass :
+  assert property ((sq_state == SQ_PASS) |-> in_sweep)
+  else $error("SWEEP low before the pass ended");
+
 endmodule
 
 bind pk_plx_in pk_plx_in_chk #(
