@@ -244,6 +244,12 @@ module pk_plx_csr #(
     end
   end
 
+  // A flush is also due while ENABLE is clear and ENABLED still set, and it
+  // shows from then on, so STATUS never reads idle between a pass and that
+  // flush. The start pulse covers a flush whose ENABLE was set again as it
+  // started.
+  wire status_flushing = csr_flush_req || csr_flush_run || in_flush || (!csr_enable && in_enabled);
+
   // ---------------------------------------------------------------------------
   // Configuration
   // ---------------------------------------------------------------------------
@@ -340,7 +346,7 @@ module pk_plx_csr #(
       end
       PLX_REG_STATUS: begin
         apb_rd_data[PLX_STATUS_ENABLED]                     = in_enabled;
-        apb_rd_data[PLX_STATUS_FLUSHING]                    = csr_flush_req || csr_flush_run;
+        apb_rd_data[PLX_STATUS_FLUSHING]                    = status_flushing;
         apb_rd_data[PLX_STATUS_SWEEP]                       = in_sweep;
         apb_rd_data[PLX_STATUS_DISCARD]                     = in_discard;
         apb_rd_data[PLX_STATUS_OPEN_LSB+:PLX_STATUS_OPEN_W] = asc_open;

@@ -109,6 +109,16 @@ module pk_plx_csr_chk (
   c_enable :
   cover property ($rose(csr_enable));
 
+  // ---------------------------------------------------------------------------
+  // STATUS.FLUSHING
+  // ---------------------------------------------------------------------------
+  // A due flush shows from the cycle it becomes due until it ends, so STATUS
+  // never reads idle between the pass that precedes it and its start.
+  a_flushing_due :
+  assert property (csr_flush_req || pk_plx_csr.in_flush ||
+                   (!csr_enable && pk_plx_csr.in_enabled) |-> pk_plx_csr.status_flushing)
+  else $error("FLUSHING low while a flush is due");
+
 endmodule
 
 bind pk_plx_csr pk_plx_csr_chk u_pk_plx_csr_chk (.*);
