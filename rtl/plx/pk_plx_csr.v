@@ -244,11 +244,12 @@ module pk_plx_csr #(
     end
   end
 
-  // A flush is also due while ENABLE is clear and ENABLED still set, and it
-  // shows from then on, so STATUS never reads idle between a pass and that
-  // flush. The start pulse covers a flush whose ENABLE was set again as it
-  // started.
-  wire status_flushing = csr_flush_req || csr_flush_run || in_flush || (!csr_enable && in_enabled);
+  // A flush is also due while ENABLE is clear and ENABLED still set. It shows
+  // as soon as no sweep is in progress, in the cycle SWEEP falls, because
+  // only the ENABLE value at the end of the pass counts. The start pulse
+  // covers a flush whose ENABLE was set again as it started.
+  wire enable_flush = !csr_enable && in_enabled && !in_sweep;
+  wire status_flushing = csr_flush_req || csr_flush_run || in_flush || enable_flush;
 
   // ---------------------------------------------------------------------------
   // Configuration

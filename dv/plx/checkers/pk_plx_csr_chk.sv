@@ -112,12 +112,13 @@ module pk_plx_csr_chk (
   // ---------------------------------------------------------------------------
   // STATUS.FLUSHING
   // ---------------------------------------------------------------------------
-  // A due flush shows from the cycle it becomes due until it ends, so STATUS
-  // never reads idle between the pass that precedes it and its start.
+  // A due flush shows from the cycle no sweep is in progress until it ends,
+  // so STATUS never reads idle between the pass before it and its start.
   a_flushing_due :
   assert property (csr_flush_req || pk_plx_csr.in_flush ||
-                   (!csr_enable && pk_plx_csr.in_enabled) |-> pk_plx_csr.status_flushing)
-  else $error("FLUSHING low while a flush is due");
+                   (!csr_enable && pk_plx_csr.in_enabled && !pk_plx_csr.in_sweep) |->
+                   pk_plx_csr.status_flushing)
+  else $error("FLUSHING low while a flush is due and no sweep is in progress");
 
 endmodule
 
