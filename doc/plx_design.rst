@@ -114,7 +114,9 @@ empty and the counter has finished.
 
 No allocation finds the free ids exhausted. Rule 7 allocates only while at
 most PLOT_MAX - 1 plots are open, counting every close and merge earlier in
-the pass. The close queue holds at most PLOT_MAX ids, because it counts an
+the pass. A split plot closes in the cycle before its successor takes an id,
+so when PLOT_MAX plots are open and the close is dropped at a full queue,
+its id is back in the pool in time for that allocation. The close queue holds at most PLOT_MAX ids, because it counts an
 entry as used until the report unit's return of that entry's id has been
 accepted. Every other id of the 2 PLOT_MAX is in the pool or the RAM,
 because the pass puts an id into the pool in the cycle in which it frees it.
@@ -180,8 +182,12 @@ parser keeps no summary flags beyond the record in hand. A four-entry prefetch b
 record per cycle, and the sequencer takes d as the difference of the
 sequence numbers of consecutive sweeps. The sequencer behind the FIFO issues START, DET and END items to ``pk_plx_run``. It issues
 a START only when no sweep is in progress, and a sweep is in progress from
-its START until ``asc_pass_done``. This state drives STATUS.SWEEP and the
-flush order and never ends a sweep. Between sweeps it runs a flush when one
+its START until ``asc_pass_done``. This state drives the flush order and
+never ends a sweep. STATUS.SWEEP (``in_sweep``) shows it, and it also rises
+in the cycle after the last beat of a record that passed the checks while
+no sweep is in progress and no flush is due, because that record starts its
+sweep at once although it reaches the sequencer through the FIFO some
+cycles later. Between sweeps it runs a flush when one
 is due (``in_flush``, then wait for ``asc_flush_done``), and it serves a due
 flush before a waiting START. While ``in_enabled`` is low, it issues no items
 and only counts.
@@ -358,7 +364,10 @@ A4     Store writes (a split close, then the plot), id allocation and
 =====  ====================================================================
 
 An item waits in A0 while a store write of the previous component holds the
-port, so a component with runs costs at most one stall cycle per write. A4
+port, so a component with runs costs at most one stall cycle per write. A
+split close is pushed and its store entry written in the component's finish
+cycle, and the successor's id allocation, store write and list entry id
+follow in the empty slot behind it. A4
 makes at most one id event per cycle: the allocation for a new plot with its
 store write, the return of a merge member's id, or the return of the id of a
 dropped close.
@@ -408,7 +417,12 @@ thus occupies its lane for 15 cycles with a sink that accepts every beat.
 --------------
 
 The register unit decodes APB4 as in the interface specification, Section 6,
-and drives the configuration and CTRL fields to ``pk_plx_in``. FLUSH pending
+and drives the configuration and CTRL fields to ``pk_plx_in``.
+STATUS.FLUSHING is high while FLUSH is pending, while ENABLE is clear and
+``in_enabled`` is set with ``in_sweep`` low, in the ``in_flush`` cycle and
+from then until ``asc_flush_done``. A flush due from a cleared ENABLE
+therefore shows in the cycle in which SWEEP falls at the end of the pass,
+and STATUS never reads idle before that flush runs. FLUSH pending
 clears on ``asc_flush_done`` unless FLUSH is written with 1 in the same
 cycle, which leaves it set for a second flush. The event pulses of the other
 units increment the counters and set IRQ_STATUS bits, and ``irq`` is
@@ -428,8 +442,7 @@ csr_flush_req          1      out   FLUSH pending
 csr_gap_r .. csr_*     --     out   Configuration registers (4.2)
 in_enabled, in_sweep,  1      in    STATUS bits
 in_discard
-in_flush               1      in    Pulse, a flush started (STATUS.FLUSHING
-                                    until ``asc_flush_done``)
+in_flush               1      in    Pulse, a flush started
 asc_open               13     in    STATUS.OPEN
 in_rec_ok, in_rec_err  1      in    Counter and interrupt events
 in_sweep_end           1      in
@@ -451,7 +464,12 @@ while free, that a free id is there at every allocation, that the id
 pool never holds more than eight ids, that the close queue and input FIFO
 never push when full, that the run builder takes no DET while
 ``asc_bq_loaded`` is low, and that the open count equals the entries written
-by the last pass.
+by the last pass. The id budget is checked in every cycle: the open count
+equals the ids owned by open plots, open and closed plots each own at most
+PLOT_MAX ids, and an allocation finds fewer than PLOT_MAX open. STATUS is
+checked to read SWEEP while a record of a startable sweep waits in the
+input and until the pass ends, and FLUSHING while a flush is due. The open
+count holds while the association unit is idle.
 
 6 Open points
 =============
