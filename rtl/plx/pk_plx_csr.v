@@ -244,6 +244,13 @@ module pk_plx_csr #(
     end
   end
 
+  // A flush is also due while ENABLE is clear and ENABLED still set. It shows
+  // as soon as no sweep is in progress, in the cycle SWEEP falls, because
+  // only the ENABLE value at the end of the pass counts. The start pulse
+  // covers a flush whose ENABLE was set again as it started.
+  wire enable_flush = !csr_enable && in_enabled && !in_sweep;
+  wire status_flushing = csr_flush_req || csr_flush_run || in_flush || enable_flush;
+
   // ---------------------------------------------------------------------------
   // Configuration
   // ---------------------------------------------------------------------------
@@ -340,7 +347,7 @@ module pk_plx_csr #(
       end
       PLX_REG_STATUS: begin
         apb_rd_data[PLX_STATUS_ENABLED]                     = in_enabled;
-        apb_rd_data[PLX_STATUS_FLUSHING]                    = csr_flush_req || csr_flush_run;
+        apb_rd_data[PLX_STATUS_FLUSHING]                    = status_flushing;
         apb_rd_data[PLX_STATUS_SWEEP]                       = in_sweep;
         apb_rd_data[PLX_STATUS_DISCARD]                     = in_discard;
         apb_rd_data[PLX_STATUS_OPEN_LSB+:PLX_STATUS_OPEN_W] = asc_open;
