@@ -72,7 +72,7 @@ requirements' figure.
 | Line and branch coverage of the RTL, 32 runs | 90% | 99.9% and 99.8% | `make coverage` |
 | Test-plan cover points | all hit | 90 of 90 | `make coverage` |
 | Detector rows of the mutant table, 40 deliberate test bugs | all killed, at most 2 waived in the whole table | 35 killed, 5 proved equivalent, 0 waived | `make mutants`, `make mutants-equiv` |
-| Formal proofs and covers at N = 8 | all decided | all pass, every proof but one unbounded | `make formal` |
+| Formal proofs and covers at N = 8 | all decided | all pass, every proof unbounded | `make formal` |
 | Synthesis, slow corner, 12.5 ns | no negative slack | +0.096 ns, 159,288 cells | `make synth` |
 | Layout of each unit with the kit's Liberty files, slow and fast corners | routed, no DRC, no negative slack | all eight units met, least setup slack +0.600 ns (pk_exc, slow), least hold slack +0.139 ns (pk_ing, fast) | `make pnr` |
 | Each routed unit against its RTL, no unknown value in its reference | all eight equal | all eight proved | `make pnr` |
@@ -85,9 +85,11 @@ proofs, which meet at the slot beat, to prove that every cell of a sweep
 yields exactly one decision, in range order, with no other decision. Ingest
 ownership (by PDR) and integration data (by induction) are proved for every
 sweep on an 8-cell buffer, and the report framing, detection FIFO and summary
-queue by induction with a 4-record FIFO and a 2-entry summary queue. Only the
-CUT level check is bounded, at 120 cycles. doc/test_plan.rst gives every
-proof with its size.
+queue by induction with a 4-record FIFO and a 2-entry summary queue. The CUT
+level check, that each slot beat carries the level of the cell read for it,
+is proved for every sweep by induction on the same 32-cell buffer, and its
+cover reaches a checked CUT in a second sweep and at both end rows.
+doc/test_plan.rst gives every proof with its size.
 
 ### Known issues
 
@@ -98,11 +100,12 @@ that does not pass, each with its reason.
 |---|---|
 | Excision false alarms at the paper's 5 dB clutter edge peak at the first clutter cell, 2.0e-2 against 7.5e-3 for GO at K = 4, M = 8, with about 8e-4 in the clear on both sides (`make edge-far`, 400 sweeps). The model gives 2.8e-2 against 5.4e-3 over 40,000 sweeps, and 1.7e-2 against 2.4e-3 at K = 10, M = 16 over 20,000 sweeps (`dv/model/edge_far.py trace`) | This is what the specified algorithm does. When any clutter cell of the all-clutter lagging subwindow lies at or below B = V + C0 for the CUT before the edge (45% of sweeps at K = 4), that subwindow is not wholly excised, excision stays enabled, and T is set from clear-side levels while the CUT is clutter. doc/datapath.rst, section 7.1, gives the trace. |
 | The layout is done unit by unit, never for the whole block | The block has about 159,000 cells, and the requirements allow unit-by-unit layout past 40,000 cells. The kit's own DRC and LVS decks were not run on the unit layouts. |
-| The CUT level proof (`detector-level`) is bounded at 120 cycles | It covers the first sweep only. On a loaded machine it comes close to the 300 s proof timeout, and a proof that times out fails the check. |
+| The CUT level cover is checked at cycle 320 alone, with the bank data tied to zero | Checking every cycle up to a second sweep takes longer than the 300 s proof timeout. A second sweep of L = 24 reaches its first slot beat at cycle 313 at the earliest, so a schedule longer by 8 cycles would fail the cover. |
 | Mutant row M29 is proved equivalent at WIN_MAX = 8 only | At WIN_MAX = 48 the miter did not finish within 600 s. The mutant reads a spare table entry that is tied to 0 at every size. |
 | Two coverage items are not reached | The default arm of the commit state case is reached only from a random initial state, and the lost-summary count saturating at 255 needs 255 merged summaries. |
 | The statistical acceptance accepts on the full row only | The edge rows get too few cells per point (5,712 and 8,160) to accept on, and their figures are reported by `make stats` without a pass band. |
-| The sorter, censoring and log2 unit testbenches have no cycle watchdog | A mutant that hangs one of them ends on the wall-clock limit, which fails the mutant run rather than counting as a kill. No row of the table does so today. |
+| A fault that stops simulated time ends only at the mutant run's wall-clock limit | Every unit testbench fails at a cycle limit taken from its stimulus, or at a limit on each wait, and a loop within one time step never reaches that check. No row of the table does so today. |
+| Mutant rows M30, M32 and M40 are proved equivalent at reduced sizes | The sorter miters run at DEPTH = 4 and the report miter with queues of 2 entries. That pk_rank never uses the level of an invalid sorter slot (M30) and that the register decode never reads the histogram bins above N_max (M40) is argued from the RTL, outside the miters. |
 | Statistics, synthesis, layout, the gate-level run and the edge measurement are outside `make check` | Their run time. They were run on the released RTL as listed above. |
 
 ## Plot extractor (pk_plx)
