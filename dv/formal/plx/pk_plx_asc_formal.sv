@@ -3,8 +3,10 @@
 // =============================================================================
 
 module pk_plx_asc_formal #(
-    parameter PLOT_MAX = 8,
-    parameter PART     = 0
+    parameter PLOT_MAX   = 8,
+    parameter PART       = 0,
+    parameter RANGE_ENDS = 0,
+    parameter ID_W       = $clog2(PLOT_MAX) + 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -39,10 +41,10 @@ module pk_plx_asc_formal #(
     input logic        in_flush,
 
     // report unit
-    input logic       fin_st_rd,
-    input logic [3:0] fin_st_id,
-    input logic       fin_id_free,
-    input logic [3:0] fin_id
+    input logic            fin_st_rd,
+    input logic [ID_W-1:0] fin_st_id,
+    input logic            fin_id_free,
+    input logic [ID_W-1:0] fin_id
 );
 
   `include "pk_plx_defs.vh"
@@ -191,18 +193,57 @@ module pk_plx_asc_formal #(
   // ---------------------------------------------------------------------------
   // Report unit
   // ---------------------------------------------------------------------------
-  // The queue is full while PLOT_MAX ids are closed and not yet returned. An
-  // id is returned only once it has been pushed, and every request holds
-  // until it is taken.
-  assign fin_cq_full = (closed_cnt >= PLOT_MAX);
+  // The close queue holds PLOT_MAX entries in close order, and an entry is in
+  // use until its id is returned. The report path takes the head at most once
+  // every PLX_SLOT cycles and returns its id once the sums are read. The plots
+  // that it holds after that own no id, so they are not modelled. Every
+  // request holds until it is taken.
+  localparam QUEUE_W = $clog2(PLOT_MAX) + 1;
+
+  logic [PLX_ID_W-1:0] queue_id_q[PLOT_MAX];
+  logic [QUEUE_W-1:0] queue_used_q;
+  logic [QUEUE_W-1:0] queue_base;
+  logic [3:0] slot_wait_q;
+
+  assign fin_cq_full = (queue_used_q == PLOT_MAX[QUEUE_W-1:0]);
+  assign queue_base = queue_used_q - QUEUE_W'(id_ret);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_used_q <= '0;
+      slot_wait_q  <= '0;
+    end else begin
+      queue_used_q <= queue_base + QUEUE_W'(asc_cq_push);
+      if (id_ret) begin
+        slot_wait_q <= 4'(PLX_SLOT - 1);
+      end else if (slot_wait_q != '0) begin
+        slot_wait_q <= slot_wait_q - 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int entry = 0; entry < PLOT_MAX; entry++) begin
+      if (asc_cq_push && entry == queue_base) begin
+        queue_id_q[entry] <= asc_cq_id;
+      end else if (id_ret && entry + 1 < PLOT_MAX) begin
+        queue_id_q[entry] <= queue_id_q[entry+1];
+      end
+    end
+  end
 
   always_comb begin
-    if (fin_id_free) assume (own_q[fin_id] == OWN_CLOSED);
+    if (fin_id_free) assume (queue_used_q != '0 && fin_id == queue_id_q[0]);
+    if (PART != 2) assume (!fin_st_rd);
   end
 
   always_ff @(posedge clk) begin
     if (rst_n && !init_q) begin
-      if ($past(fin_id_free && !asc_id_ready && rst_n)) assume (fin_id_free && fin_id == $past(fin_id));
+      if ($past(fin_id_free && !asc_id_ready && rst_n)) begin
+        assume (fin_id_free && fin_id == $past(fin_id));
+      end else if (slot_wait_q != '0) begin
+        assume (!fin_id_free);
+      end
       if ($past(fin_st_rd && !asc_st_gnt && rst_n)) assume (fin_st_rd && fin_st_id == $past(fin_st_id));
     end
   end
@@ -282,6 +323,14 @@ module pk_plx_asc_formal #(
     assume (in_cfg_ext_az != '0);
     assume (in_cfg_min_cells != '0);
     assume (in_cfg_min_sweeps != '0 && in_cfg_min_sweeps <= PLX_MIN_SWEEPS_MAX);
+
+    // Runs lie in the first and last eight cells only. The last cells keep
+    // the touch test where hi + GAP_R + 1 passes the top of the range, and
+    // the proof goes deeper.
+    if (RANGE_ENDS) begin
+      assume (run_lo[PLX_RNG_W-1:3] == '0 || run_lo[PLX_RNG_W-1:3] == '1);
+      assume (run_hi[PLX_RNG_W-1:3] == '0 || run_hi[PLX_RNG_W-1:3] == '1);
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -384,6 +433,21 @@ module pk_plx_asc_formal #(
         end
       end
 
+      // Id budget
+      wire [$clog2(IDS)+1:0] owned = open_cnt + closed_cnt;
+
+      always_ff @(posedge clk) begin
+        if (rst_n) begin
+          a_budget_alloc : assert (!id_alloc || owned < IDS);
+          a_budget_open : assert (open_cnt <= PLOT_MAX);
+          a_budget_closed : assert (closed_cnt <= PLOT_MAX);
+          a_push_room : assert (!close_req || fin_cq_full || asc_cq_push);
+          a_drop_full : assert (!close_req || !fin_cq_full ||
+                                (asc_dropped && !asc_cq_push && u_asc.u_ids.free_valid &&
+                                 u_asc.u_ids.free_id == close_id));
+        end
+      end
+
       for (genvar id = 0; id < IDS; id++) begin : g_place
         always_ff @(posedge clk) begin
           if (rst_n) begin
@@ -421,6 +485,8 @@ module pk_plx_asc_formal #(
       c_list_second : cover (u_asc.u_list_rdq.rdq_pop && u_asc.asc_busy_q && passes_q == 2'd1);
       c_list_full : cover (u_asc.asc_lst_cnt_q == PLOT_MAX);
       c_id_reuse : cover (id_alloc && closed_once_q[alloc_id]);
+      c_flush : cover (asc_flush_done && passes_q == 2'd2);
+      c_drop : cover (asc_dropped);
     end
   end
 

@@ -609,6 +609,50 @@ module pk_plx_asc_chk #(
   else $error("cells lost or counted twice: %0d in, %0d open, %0d closed, %0d dropped, %0d lost",
               chk_cells_in, chk_cells_open, chk_cells_closed, chk_cells_dropped, chk_cells_full);
 
+  // ===========================================================================
+  // Id budget across the close queue
+  // ===========================================================================
+  // Closed ids stay counted until the report unit returns them, so open and
+  // closed ids together leave one free id at every allocation.
+  logic [PLX_ID_W:0] chk_budget_closed;
+  logic [PLX_ID_W+1:0] chk_budget_owned;
+
+  always_comb begin
+    chk_budget_closed = '0;
+    for (int id = 0; id < IDS; id++) chk_budget_closed += (chk_own[id] == OWN_CLOSED);
+  end
+
+  assign chk_budget_owned = chk_open_cnt + chk_budget_closed;
+
+  a_budget_alloc :
+  assert property (pk_plx_asc.id_alloc |-> chk_budget_owned < IDS)
+  else $error("new plot with all %0d ids owned (%0d open, %0d closed)", IDS, chk_open_cnt,
+              chk_budget_closed);
+
+  a_budget_open :
+  assert property (chk_open_cnt <= PLOT_MAX)
+  else $error("%0d ids owned by open plots, more than PLOT_MAX", chk_open_cnt);
+
+  a_budget_closed :
+  assert property (chk_budget_closed <= PLOT_MAX)
+  else $error("%0d closed ids not yet returned, more than PLOT_MAX", chk_budget_closed);
+
+  a_push_room :
+  assert property (pk_plx_asc.close_req && !pk_plx_asc.fin_cq_full |-> pk_plx_asc.asc_cq_push)
+  else $error("close lost with room in the close queue");
+
+  a_drop_full :
+  assert property (pk_plx_asc.close_req && pk_plx_asc.fin_cq_full |->
+                   pk_plx_asc.asc_dropped && !pk_plx_asc.asc_cq_push &&
+                   pk_plx_asc.u_ids.free_valid && pk_plx_asc.u_ids.free_id == pk_plx_asc.close_id)
+  else $error("close %0d at a full queue not dropped with its id freed", pk_plx_asc.close_id);
+
+  c_flush :
+  cover property (pk_plx_asc.asc_flush_done && chk_passes == 2'd2);
+
+  c_drop :
+  cover property (pk_plx_asc.asc_dropped);
+
 endmodule
 
 bind pk_plx_asc pk_plx_asc_chk #(
