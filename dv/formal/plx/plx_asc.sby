@@ -1,34 +1,56 @@
 # =============================================================================
-# plx_asc.sby : association unit proofs at PLOT_MAX = 8
+# plx_asc.sby : association unit proofs at small PLOT_MAX
 # =============================================================================
 
 [tasks]
-ids_bmc ids bmc
-lists_bmc lists bmc
-cells_bmc cells bmc
-pass_cover ids cov
+ids_bmc     ids   bmc  solver
+lists_bmc   lists bmc  solver
+budget_bmc  ids   bmc  solver
+ids8_bmc    ids   bmc  aig
+lists8_bmc  lists bmc  aig
+cells_bmc   cells bmc  aig
+pass_cover  ids   cov
 
 [options]
 bmc: mode bmc
-ids_bmc: depth 23
-cells_bmc: depth 20
-lists_bmc: depth 22
+ids_bmc:    depth 32
+lists_bmc:  depth 31
+budget_bmc: depth 36
+ids8_bmc:   depth 23
+lists8_bmc: depth 22
+cells_bmc:  depth 20
 cov: mode cover
 cov: depth 40
 multiclock off
+# A failing trace is replayed from its witness, because Bitwuzla took
+# minutes to write one.
+vcd_sim on
 timeout 300
 
+# At PLOT_MAX = 4 Bitwuzla reached deeper than bmc3, Yices and Boolector.
 [engines]
-bmc: abc bmc3
+solver: smtbmc bitwuzla
+aig: abc bmc3
 cov: smtbmc yices
 
 [script]
-ids: read_slang -I . --top pk_plx_asc_formal -G PLOT_MAX=8 -G PART=0 pk_ram_sp_model.v pk_ram_sp.v pk_mul2.v pk_plx_asc_rdq.v pk_plx_asc_ids.v pk_plx_asc_pass.v pk_plx_asc_end.v pk_plx_asc.v pk_plx_asc_formal.sv
-lists: read_slang -I . --top pk_plx_asc_formal -G PLOT_MAX=8 -G PART=1 pk_ram_sp_model.v pk_ram_sp.v pk_mul2.v pk_plx_asc_rdq.v pk_plx_asc_ids.v pk_plx_asc_pass.v pk_plx_asc_end.v pk_plx_asc.v pk_plx_asc_formal.sv
-cells: read_slang -I . --top pk_plx_asc_formal -G PLOT_MAX=8 -G PART=2 pk_ram_sp_model.v pk_ram_sp.v pk_mul2.v pk_plx_asc_rdq.v pk_plx_asc_ids.v pk_plx_asc_pass.v pk_plx_asc_end.v pk_plx_asc.v pk_plx_asc_formal.sv
+ids_bmc:    read_slang -I . --top pk_plx_asc_formal -G PLOT_MAX=4 -G PART=0 -G RANGE_ENDS=1 pk_ram_sp_model.v pk_ram_sp.v pk_mul2.v pk_plx_asc_rdq.v pk_plx_asc_ids.v pk_plx_asc_pass.v pk_plx_asc_end.v pk_plx_asc.v pk_plx_asc_formal.sv
+lists_bmc:  read_slang -I . --top pk_plx_asc_formal -G PLOT_MAX=4 -G PART=1 -G RANGE_ENDS=1 pk_ram_sp_model.v pk_ram_sp.v pk_mul2.v pk_plx_asc_rdq.v pk_plx_asc_ids.v pk_plx_asc_pass.v pk_plx_asc_end.v pk_plx_asc.v pk_plx_asc_formal.sv
+budget_bmc: read_slang -I . --top pk_plx_asc_formal -G PLOT_MAX=2 -G PART=0 -G RANGE_ENDS=1 pk_ram_sp_model.v pk_ram_sp.v pk_mul2.v pk_plx_asc_rdq.v pk_plx_asc_ids.v pk_plx_asc_pass.v pk_plx_asc_end.v pk_plx_asc.v pk_plx_asc_formal.sv
+ids8_bmc:   read_slang -I . --top pk_plx_asc_formal -G PLOT_MAX=8 -G PART=0 pk_ram_sp_model.v pk_ram_sp.v pk_mul2.v pk_plx_asc_rdq.v pk_plx_asc_ids.v pk_plx_asc_pass.v pk_plx_asc_end.v pk_plx_asc.v pk_plx_asc_formal.sv
+lists8_bmc: read_slang -I . --top pk_plx_asc_formal -G PLOT_MAX=8 -G PART=1 pk_ram_sp_model.v pk_ram_sp.v pk_mul2.v pk_plx_asc_rdq.v pk_plx_asc_ids.v pk_plx_asc_pass.v pk_plx_asc_end.v pk_plx_asc.v pk_plx_asc_formal.sv
+cells_bmc:  read_slang -I . --top pk_plx_asc_formal -G PLOT_MAX=8 -G PART=2 pk_ram_sp_model.v pk_ram_sp.v pk_mul2.v pk_plx_asc_rdq.v pk_plx_asc_ids.v pk_plx_asc_pass.v pk_plx_asc_end.v pk_plx_asc.v pk_plx_asc_formal.sv
+pass_cover: read_slang -I . --top pk_plx_asc_formal -G PLOT_MAX=4 -G PART=0 -G RANGE_ENDS=1 pk_ram_sp_model.v pk_ram_sp.v pk_mul2.v pk_plx_asc_rdq.v pk_plx_asc_ids.v pk_plx_asc_pass.v pk_plx_asc_end.v pk_plx_asc.v pk_plx_asc_formal.sv
 prep -top pk_plx_asc_formal
 flatten
 cutpoint pk_plx_asc_formal/w:u_asc.st_rdata
+
+# The store entry carried from A3 to A4 feeds only the store writes, the split
+# test and the first sweep of a list entry, so the ids and lists proofs take
+# it as free. The lists proof also takes the id pool's outputs as free.
+ids:   cutpoint pk_plx_asc_formal/w:u_asc.fin_entry_s3 pk_plx_asc_formal/w:u_asc.u_end.f_entry_s4 pk_plx_asc_formal/w:u_asc.u_end.f_entry_s5 pk_plx_asc_formal/w:u_asc.u_end.f_entry_s6
+lists: cutpoint pk_plx_asc_formal/w:u_asc.fin_entry_s3 pk_plx_asc_formal/w:u_asc.u_end.f_entry_s4 pk_plx_asc_formal/w:u_asc.u_end.f_entry_s5 pk_plx_asc_formal/w:u_asc.u_end.f_entry_s6
+lists: cutpoint pk_plx_asc_formal/w:u_asc.id_alloc_id pk_plx_asc_formal/w:u_asc.asc_id_ready
 memory_map
 opt -fast
 
