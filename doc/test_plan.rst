@@ -513,19 +513,39 @@ picked record. In the same way ``a_cut_level`` and ``a_cut_exact`` of
 8.6 Plot extractor
 ------------------
 
-``make formal-plx`` checks the association unit ``pk_plx_asc`` at
-PLOT_MAX = 8 (16 ids), and its id pool and list reader alone, in eight
-tasks, two at a time, and ``make formal`` runs the same tasks. The harness
-of the whole unit drives the run stream as the sequencer and the run
-builder may. START is offered only between passes and flushes, runs
+``make formal-plx`` checks the association unit ``pk_plx_asc`` as a whole
+at PLOT_MAX = 4 (8 ids), the ids and lists again at PLOT_MAX = 8 (16 ids)
+and the id budget at PLOT_MAX = 2 (4 ids), and its id pool and list reader
+alone, in eleven tasks, two at a time. ``make formal`` runs the same tasks.
+The harness of the whole unit drives the run stream as the sequencer and
+the run builder may. START is offered only between passes and flushes, runs
 rise in range, stay inside the live boundaries and come only once the
 boundary head is loaded, a flush starts only while nothing runs, and an item
-that is not taken is held. The report unit is replaced by assumptions that
-the interface specification allows. The close queue is full while PLOT_MAX
-ids are closed and not yet returned, an id is returned only after it was
-pushed, and every request holds until it is taken. The store's read data are
-cut, so the pass may read any store contents. The cell proof ties the N
-field alone to a shadow of the store writes.
+that is not taken is held. The store's read data are cut, so the pass may
+read any store contents. The cell proof ties the N field alone to a shadow
+of the store writes.
+
+The report unit is replaced by a model of the close queue of the interface
+specification, Section 5.1. The queue holds PLOT_MAX entries in close order
+and is full while all of them are in use. An entry stays in use until its id
+is returned, ids are returned in queue order and at most once every
+PLX_SLOT (8) cycles (Section 5.5), and a return is held until it is taken.
+The two plots that the report path holds after their sums are taken own no
+id, so they are not modelled. The report unit's store reads are left out of
+the ids and lists proofs, because the pass takes the store port ahead of
+them and never waits for them.
+
+The proofs at PLOT_MAX = 2 and 4 are reduced further, so that they reach
+deeper. The store entry carried from stage A3 to A4 (``fin_entry_s3`` and
+``f_entry_s4`` to ``f_entry_s6``) is cut to a free value. It feeds only the
+store writes, the split test and the first sweep written to a list entry,
+none of which the ids and lists properties read, so the split and extent
+decisions are left free instead. The lists proof also cuts the outputs of
+the id pool (``id_alloc_id`` and ``asc_id_ready``), on which the list order
+does not depend. Runs lie in the first and last eight cells of the range
+only (parameter RANGE_ENDS), which is a legal sweep and keeps the top of the
+range, where hi + GAP_R + 1 passes 4,095. The PLOT_MAX = 8 proofs keep every
+range.
 
 The id pool ``pk_plx_asc_ids`` and the list reader ``pk_plx_asc_rdq`` are
 also proved alone, each for every depth, with the helper invariants that
@@ -562,16 +582,45 @@ end exactly when all have been taken, and hence that the old list is read
 in ascending lo with disjoint intervals. Its helper invariants tie the read
 pointer, the two held words and the word in flight to the bank contents.
 
-The id proof of the whole unit is bounded at depth 23 and the list proof at
-depth 22. Each further cycle takes one and a half to four times as long, so
-these depths keep both well inside the time-out when all proofs run side by
-side. The cover task of the whole unit reaches a pass
-that leaves plots open at cycle 14, a close at cycle 18, the first entry of
-a second pass read from the list that the first pass wrote at cycle 18, a
-full list of PLOT_MAX entries at cycle 20, an id reused after its close at
-cycle 26 and the end of a second pass at cycle 27. The bounds therefore
-cover one whole pass with its closes and the start of a second pass over the
-written list, but not the end of that pass or the reuse of a closed id.
+The whole-unit proofs are bounded. At PLOT_MAX = 4 the id proof reaches
+depth 32 and the list proof depth 31, at PLOT_MAX = 8 depths 23 and 22, and
+the budget proof at PLOT_MAX = 2 reaches depth 36. Each further cycle takes
+about 1.2 to 1.5 times as long, and these depths keep every task within
+about half of the time-out with two tasks side by side on a loaded machine.
+At PLOT_MAX = 4, Yices, Boolector, ABC's ``bmc3`` and ABC's ``pdr`` all
+reached less depth than Bitwuzla in the same time. Depth 40, which would
+take in a drop at a full queue, was not reached.
+
+The cover task reaches, at PLOT_MAX = 4 and under the same reductions, a
+pass that leaves plots open at cycle 14, a full list of PLOT_MAX entries at
+cycle 16, a close and the first entry of a second pass read from the list
+that the first pass wrote at cycle 18, an id reused after its close at cycle
+26, the end of the second pass at cycle 27, a flush after two passes at
+cycle 30 and a close dropped at a full queue at cycle 39. The bounds of the
+PLOT_MAX = 4 proofs therefore cover two whole passes with their closes, the
+second over the list that the first wrote, the reuse of a closed id and a
+flush, but not a drop. The PLOT_MAX = 8 bounds cover one whole pass with its
+closes and the start of a second.
+
+The budget proof checks that no plot is started without a free id, and that
+a close at a full queue is dropped with its id freed. Open ids may never
+exceed PLOT_MAX (``a_budget_open``), closed ids not yet returned may never
+exceed PLOT_MAX (``a_budget_closed``), an allocation must leave at least one
+of the 2 PLOT_MAX ids unowned (``a_budget_alloc``), a close with room in the
+queue is pushed (``a_push_room``), and a close at a full queue is dropped
+and its id goes back to the pool in the same cycle (``a_drop_full``). The
+properties are part of the id proofs at every size. PLOT_MAX = 2 is the
+smallest size at which a full list and a full queue meet within a few
+passes.
+
+On the RTL as it stands, ``a_budget_open`` fails at cycle 28 of the
+PLOT_MAX = 2 proof and at cycle 30 of the PLOT_MAX = 4 proof. The plot that
+an azimuth split starts takes its id one cycle before the split plot closes
+and gives up its own, so PLOT_MAX + 1 ids are owned by open plots for one
+cycle. With PLOT_MAX plots open and the close queue full, that allocation
+finds every id owned, and the id of the dropped split plot reaches the pool
+one cycle too late.
+
 ``pk_plx_run`` is not part of the cell proof.
 
 K-induction of the whole id proof at length 4 (Bitwuzla) was tried with the
@@ -593,17 +642,20 @@ held words, the stages A1 to A4, the accumulator, the held list entry and
 the words of the new bank), and those invariants have not been written.
 
 The tasks, their kind and size, and the times measured with
-``make formal-plx`` on a shared machine (1 minute 29 seconds in all) are
-given in the table below. Every task passed.
+``make formal-plx`` on a shared machine at a load of about 10 are given in
+the table below (8 minutes 47 seconds in all). The budget and id proofs
+fail on ``a_budget_open`` at cycles 28 and 30, as described above, and their
+times are those of a run with the failing trace replayed by simulation.
+Every other task passed.
 
 =================  ======================  ============  ====================================  ========
 Task               Kind                    Size          Properties                            Time (s)
 =================  ======================  ============  ====================================  ========
-plx-ids-prove      k-induction, length 1   PLOT_MAX = 4  a_free_place, a_alloc_free,           7
+plx-ids-prove      k-induction, length 1   PLOT_MAX = 4  a_free_place, a_alloc_free,           6
                                                          a_pool_bound, a_spill_bound,
                                                          a_ids_ret_ready, a_ids_count,
                                                          a_ids_counting, a_ids_inflight
-plx-ids            bounded, depth 23       PLOT_MAX = 8  a_free_place, a_open_place,           60
+plx-ids            bounded, depth 32       PLOT_MAX = 4  a_free_place, a_open_place,           82
                                                          a_alloc_free, a_close_open,
                                                          a_merge_open, a_one_free,
                                                          a_alloc_avail, a_pool_bound,
@@ -612,23 +664,28 @@ plx-ids            bounded, depth 23       PLOT_MAX = 8  a_free_place, a_open_pl
                                                          a_ids_count, a_ids_counting,
                                                          a_ids_inflight, a_pass_flush,
                                                          a_bank_counts, a_pass_active,
-                                                         a_pipe_empty
-plx-lists-prove    k-induction, length 3   PLOT_MAX = 8  a_list_interval, a_list_order,        7
+                                                         a_pipe_empty, a_budget_alloc,
+                                                         a_budget_open, a_budget_closed,
+                                                         a_push_room, a_drop_full
+plx-ids8           bounded, depth 23       PLOT_MAX = 8  as plx-ids                            77
+plx-budget         bounded, depth 36       PLOT_MAX = 2  as plx-ids                            31
+plx-lists-prove    k-induction, length 3   PLOT_MAX = 8  a_list_interval, a_list_order,        6
                                                          a_rdq_word, a_rdq_done, a_rdq_end,
                                                          a_rdq_ptr, a_rdq_popped,
                                                          a_rdq_held, a_rdq_taken,
                                                          a_rdq_sorted, a_rdq_next,
                                                          a_rdq_inflight, a_rdq_last
-plx-lists          bounded, depth 22       PLOT_MAX = 8  a_list_wr_interval, a_list_wr_order,  34
+plx-lists          bounded, depth 31       PLOT_MAX = 4  a_list_wr_interval, a_list_wr_order,  185
                                                          a_list_wr_bnd, a_list_interval,
                                                          a_list_order, a_bq_order
-plx-cells          bounded, depth 20       PLOT_MAX = 8  a_cells                               14
-plx-ids-cover      cover, depth 30         PLOT_MAX = 4  c_ids_spill, c_ids_refill,            2
+plx-lists8         bounded, depth 22       PLOT_MAX = 8  as plx-lists                          54
+plx-cells          bounded, depth 20       PLOT_MAX = 8  a_cells                               18
+plx-ids-cover      cover, depth 30         PLOT_MAX = 4  c_ids_spill, c_ids_refill,            1
                                                          c_ids_reuse
-plx-lists-cover    cover, depth 24         PLOT_MAX = 8  c_rdq_full, c_rdq_second              1
-plx-cover          cover, depth 40         PLOT_MAX = 8  c_pass, c_close, c_second_pass,       26
+plx-lists-cover    cover, depth 24         PLOT_MAX = 8  c_rdq_full, c_rdq_second              2
+plx-cover          cover, depth 40         PLOT_MAX = 4  c_pass, c_close, c_second_pass,       161
                                                          c_list_second, c_list_full,
-                                                         c_id_reuse
+                                                         c_id_reuse, c_flush, c_drop
 =================  ======================  ============  ====================================  ========
 
 The pool cover shows a spill, a refill from the RAM after the reset count
@@ -644,8 +701,8 @@ reset, and an id that is not free must be in none of them. Between passes
 every open id must sit in exactly one entry of the current list bank. Within
 a pass the pipeline is treated as one place, so the proof checks there only
 that an allocation takes a free id and that a close, a drop or a merge gives
-up an open one. Closed ids stay with the report unit, whose close queue and
-lanes are outside the proof.
+up an open one. Closed ids stay with the model of the close queue until
+they are returned.
 
 The list proof of the whole unit checks the new list as it is written (lo
 not above hi, lo above the previous entry's hi, a kept boundary not below
@@ -658,8 +715,11 @@ PLOT_MAX.
 Every property is also a concurrent assertion of the same name in the bound
 checker ``pk_plx_asc_chk``, which is bound in the unit testbench of
 ``pk_plx_asc`` and in the top-level testbench. The covers ``c_list_second``,
-``c_list_full``, ``c_id_reuse``, ``c_ids_spill``, ``c_ids_refill``,
-``c_ids_reuse`` and ``c_rdq_full`` are also cover properties there. The
+``c_list_full``, ``c_id_reuse``, ``c_flush``, ``c_drop``, ``c_ids_spill``,
+``c_ids_refill``, ``c_ids_reuse`` and ``c_rdq_full`` are also cover
+properties there. At the top level the budget properties check the report
+unit itself, whose close queue must count an entry until its id is
+returned. The
 checker counts places by indexing with the id held in each
 place, which is cheaper in simulation than the harness's comparison of
 every id with every place. The reader properties are checked there against
