@@ -725,6 +725,102 @@ place, which is cheaper in simulation than the harness's comparison of
 every id with every place. The reader properties are checked there against
 the current list bank, and the pool properties against the unit's own pool.
 
+The cells of every accepted detection are followed from the input port to the
+plot records by one proof per unit, which ``make formal-plx`` runs with the
+others and ``make formal-plx-cells-all`` runs alone. The input proofs take
+``pk_plx_in`` at PLOT_MAX = 8, whose FIFO then holds 32 records, because
+PLX_IN_DEPTH follows from PLOT_MAX alone. Every group of beats up to
+``s_axis_tlast`` gets exactly one verdict, counted in CNT_RECORDS when it
+passes the checks and in CNT_INPUT_ERR when it does not, and an accepted
+record has the type of its first beat. A symbolic record, chosen freely by
+the solver, is then followed through the RAM, the read in flight and the
+prefetch buffer. It stays intact and leaves exactly once, and a detection
+leaves as one DET item with its own range, level and weight, or, in a sweep
+that started with ENABLE clear, is consumed without an item. Such a detection
+is counted in CNT_RECORDS and nowhere else, as the Papakura Plot Extractor
+Interface Specification, Section 6.3, says. The items leave in START, DET,
+END order. The run proof shows that the detections taken by ``pk_plx_run``
+equal the cells of the runs it sends plus those it holds in its item buffer,
+its current run and its output register, whatever the levels, the
+configuration and the boundary head, so cuts at valleys, extents and
+boundaries lose and duplicate no cell. The report proof takes ``pk_plx_fin``
+at PLOT_MAX = 4 and follows a symbolic close with the cell count of its store
+entry. It is rejected exactly when it has fewer cells than MIN_CELLS or spans
+fewer sweeps than MIN_SWEEPS, with the values pushed with it. Otherwise it
+leaves as the next record in take order, with that cell count in N and, in
+the lost field, the drops pushed with it plus those carried from rejected
+plots, saturating at 65,535.
+
+The composition rests on the item streams between the units. The input proof
+asserts for every cycle the order and kinds of the items that the run proof
+assumes, and the run proof assumes nothing else of its inputs. The run stream
+that leaves ``pk_plx_run`` is the one whose cells the association proof
+counts, and the closes and store N fields that the association pushes are
+what the report proof takes. The report proof assumes that a closing id is
+not held by the report unit, that an id's store entry keeps its N until the
+id is returned, that a store read is granted only on request, and that the
+qualification values lie in the registers' legal ranges. Within the input
+unit, the FIFO and sequencer invariants proved by the records task are
+assumed by the FIFO task, which proves none of them itself. The composition
+is not yet complete in three places. The association proof is bounded at
+depth 20 and assumes runs of at most 3 cells that rise in range and stay
+inside the live boundaries, which the run proof does not establish
+(``pk_plx_run_chk`` checks the rise and the shape in simulation). The report
+proof models the association's lost count as the drops since the previous
+push, which no proof checks in ``pk_plx_asc``. The input proof takes the end
+of a pass and of a flush only after their start, which the association proof
+does not assert.
+
+The cell tasks, their kind and the times measured with ``make formal-plx``
+on a shared machine are given in the table below. Every task passed, and
+``make formal-plx`` took 3 minutes 23 seconds in all.
+
+====================  =====================  ======================================  ========
+Task                  Kind                   Properties                              Time (s)
+====================  =====================  ======================================  ========
+plx-cells-in-records  k-induction, depth 4   a_in_verdict_one, a_in_verdict_beat,    2
+                                             a_in_verdict_once, a_in_verdict_end,
+                                             a_in_verdict_type, a_in_item_kind,
+                                             a_in_item_order
+plx-cells-in-fifo     k-induction, depth 4   a_in_written, a_in_record_pop,          18
+                                             a_in_det_item
+plx-cells-in-sweep    bounded, depth 20      a_in_det_sweep, a_in_skip_sweep         31
+plx-cells-in-cover    cover, depth 24        A detection sent and one consumed, a    4
+                                             detection record dropped as an error
+plx-cells-in-full     cover, depth 116       A full input FIFO, reached at step 110  132
+plx-cells-run         k-induction, depth 4   a_run_cells                             3
+plx-cells-run-cover   cover, depth 24        Valley, extent and boundary cuts, an    1
+                                             END after three cells, a full item
+                                             buffer
+plx-cells-fin         k-induction, depth 4   a_fin_verdict, a_fin_rejected,          10
+                                             a_fin_cells, a_fin_drops,
+                                             a_fin_waiting
+plx-cells-fin-cover   cover, depth 24        A drop, a push carrying a drop count,   3
+                                             a rejection, a record
+====================  =====================  ======================================  ========
+
+The FIFO fills only after 32 records of three beats, so the full-FIFO cover
+drives one fixed sweep of detections at full rate into a run builder that
+takes nothing. A record that carries a drop count reaches the sink only after
+the plots queued ahead of it, each a store read of PLX_SLOT cycles apart, so
+the report cover stops at the push of that count. The record itself lies
+beyond the depth that a cover reaches in 300 seconds, and the induction
+covers it.
+
+The same properties are concurrent assertions of the same names in
+``pk_plx_in_chk``, ``pk_plx_run_chk`` and ``pk_plx_fin_chk``. In simulation
+every record is checked rather than one symbolic record. ``a_in_det_item``
+and ``a_in_det_sweep`` compare each DET item with the accepted detections
+kept in order, and ``a_fin_cells`` and ``a_fin_drops`` compare each plot
+record with the plots taken and judged before it, reading the cell count of a
+close from its store entry when the report unit takes it. The checkers add
+three counting forms, ``a_in_dets``, ``a_fin_cell_sum`` and
+``a_fin_drop_sum``, which compare the detections and cells taken, sent,
+rejected and held, and the last of which stops once a lost count has
+saturated. These three checkers are bound in the unit testbenches. The
+top-level testbench does not list them, so the top-level runs reported for
+them add their files through ``PLX_EXTRA``.
+
 9 Plot extractor
 ================
 
@@ -902,12 +998,12 @@ plx_random_errors      256       Malformed records, level, range and sequence
                                  inside a sweep until it stalls
 plx_random_stall       8         A sink ready percentage of 10 to 95 and one full
                                  stall over 8 to 20 sweeps that fills the close
-                                 queue
+                                 queue, with rejected plots behind the held ones
 =====================  ========  ===================================================
 
-The stall theme keeps MIN_CELLS and MIN_SWEEPS at 1, because the
-specification does not say whether the report path discards a rejected plot
-while it holds two plots for a stalled sink. ``make plx-soak`` runs every
+The stall theme draws MIN_CELLS and MIN_SWEEPS like the other themes. Its
+seeds kept before that draw (``plx_random_stall_s22``, ``_s32``, ``_s36`` and
+``_s39``) still run with both at 1, as they failed. ``make plx-soak`` runs every
 theme on further seeds (``PLX_SOAK_SEEDS``, 20 by default, from
 ``PLX_SOAK_FIRST``) in both simulators and lists each failing theme and
 seed. It is not part of ``make check`` and is run before a release. A seed
@@ -915,3 +1011,129 @@ that fails there is kept as a case named after its theme and seed (for
 example ``plx_random_errors_s8``), which ``make test-plx`` runs with the
 named cases. The kept seeds stay out of ``make coverage-plx``, where any
 failing run fails the target, until they pass.
+
+9.7 Requests in one cycle
+-------------------------
+
+The rows of the concurrent request table of the Plot Extractor Interface
+Specification, Section 7, are covered in the cycle where the two requests
+meet. A case places a write against a sweep start from the start lag of
+Section 3.2 of that specification, and the testbench counts the
+configuration writes that fall one cycle before, in and one cycle after a
+start, and the ENABLE writes in a start cycle, against the counts in the
+case's params.txt, in both simulators.
+
+The probe ``pk_plx_start_probe``, bound to ``pk_plx_in_seq``, gives the
+testbench the start strobe, the pass end, the flush start and end, and the
+configuration in force. The testbench keeps a shadow of every register write
+seen at the port and asserts the properties below.
+
+* ``a_start_config``: the configuration and ENABLE taken at a start equal the
+  shadow before the write of the start cycle.
+* ``a_flush_first``: no sweep starts after a FLUSH write until a flush
+  starts, nor in the cycle of the write when a pass ends in it.
+* ``a_irq_clear_event``: FLUSH_DONE is still set after a clear written in the
+  cycle a flush ends.
+
+=============================  ======================  ===========================
+Cover point                    Run                     Event
+=============================  ======================  ===========================
+c_plx_start_cfg_write          plx_start_write         Configuration write in the
+                                                       start cycle
+c_plx_start_enable_write       plx_start_enable        ENABLE write in the start
+                                                       cycle
+c_plx_flush_end_write          plx_same_cycle          FLUSH written as a flush
+                                                       ends
+c_plx_stall_beat               plx_stall_beat          Beat accepted as the open
+                                                       sweep would stall, flush due
+c_plx_flush_before_start       plx_flush_waiting       Flush started with a sweep
+                                                       waiting
+c_plx_flush_disabled           plx_start_enable        FLUSH run with ENABLE and
+                                                       STATUS.ENABLED clear
+c_plx_enable_reset_midsweep    plx_enable_midsweep     ENABLE set again inside an
+                                                       enabled sweep
+c_plx_irq_clear_event          plx_irq_clear_flush     FLUSH_DONE cleared as a
+                                                       flush ends
+=============================  ======================  ===========================
+
+The case that drives each row of the concurrent request table is given in
+the table below.
+
+==================================================  =====================  =================================
+Requests in one cycle                               Case                   Check
+==================================================  =====================  =================================
+Configuration write and a sweep start               plx_start_write        Plots, ``a_start_config``
+ENABLE write and a sweep start                      plx_start_enable       Plots, ``a_start_config``
+FLUSH write and the end of a pass                   plx_flush_pass_end     ``a_flush_first``
+FLUSH write and the end of a flush                  plx_same_cycle         Plots, FLUSH and FLUSH_DONE
+A beat accepted and the stall of the open sweep     plx_stall_beat         Plots and counters
+A waiting flush and a waiting sweep start           plx_flush_waiting      Plots, ``a_flush_first``
+FLUSH while ENABLE is clear                         plx_start_enable       FLUSH_DONE and counters
+ENABLE cleared and set again before the pass ends   plx_enable_midsweep    Plots and counters
+Counter read and its increment                      none                   none
+IRQ_STATUS clear and a new event on that bit        plx_irq_clear_flush    ``a_irq_clear_event``
+A close and the report path freeing a queue entry   none                   none
+A drop and the next queued close                    plx_close_queue_full   Lost count in the plot records
+==================================================  =====================  =================================
+
+In ``plx_start_write`` each of GAP_R, SPLIT_DROP, MIN_CELLS, EXT_AZ and
+GAP_AZ is written once at each of the three offsets, and a model test
+checks that taking any of these writes on the other side of its start
+changes the plots or the counters.
+
+``plx_flush_pass_end`` writes FLUSH once per sweep, each time one cycle
+later, from 8 to 55 cycles after the summary of the sweep is accepted, so
+that one write meets the end of its pass. It fails while the RTL starts the
+waiting sweep in the cycle the pass ends (see dv/plx/known_failures.txt).
+Its records are the same in either order, so only the assertion sees the
+fault. Until it passes, it runs in ``make test-plx`` alone, with the kept
+seeds, so its cover point ``c_plx_flush_pass_end`` is bound but not counted
+by ``make coverage-plx``. ``a_flush_first`` holds in every other run of
+``make test-plx`` on ``tb_plx``. The chained runs on ``tb_chain`` do not
+carry these assertions.
+
+``plx_irq_clear_flush`` follows each of three flushes with a train of
+FLUSH_DONE clears, the trains one cycle apart, so that one clear meets the
+end of a flush. The last clears come after the flush, so the final
+IRQ_STATUS read does not show the race, and only the assertion does.
+
+Two rows are not driven. The specification does not give the cycle in which
+a counter is incremented or a close queue entry is freed, relative to the
+port, so the model cannot place the read or the close in that cycle. The
+cover point ``c_plx_close_at_free`` is bound for the last of them and is not
+reached by any case.
+
+9.8 Report path, capacity and input timing
+------------------------------------------
+
+Three named cases check rules of the Plot Extractor Interface Specification
+that the random scenes reach only by chance. They are given in the table
+below and run in ``make test-plx`` on both simulators.
+
+=========================  ===============================  ===============================
+Case                       Stimulus                         Expected
+=========================  ===============================  ===============================
+plx_spec_rejected_held     PLOT_MAX 8, MIN_CELLS 2, sink    The first rejected plot is
+                           stalled. One close per sweep:    discarded at once. The second
+                           a reported plot, a rejected      keeps a queue entry, so 7
+                           one, a reported one, a           reported plots are queued, 2
+                           rejected one and 10 reported     are dropped, and the first
+                           ones, then the sink released     plot after the release carries
+                                                            a lost count of 2 (Section 5.1)
+plx_spec_merge_room        PLOT_MAX 8 open, two of them     The plot below is lost to
+                           merged by one run in the next    PLOT_FULL and the plot above
+                           sweep, with a new target below   starts in the room of the
+                           the pair and one above it        merge (Section 4.7)
+plx_spec_input_full        PLOT_MAX 256. A pass that ages   ``s_axis_tready`` falls after
+                           250 plots and a flush, while     132 records of the waiting
+                           the next sweep's 200 records     sweep and one beat more, and
+                           are offered back to back         no record is lost (Section
+                                                            3.5)
+=========================  ===============================  ===============================
+
+No target checks the pass bound of Section 4.4, because the testbench does
+not see the runs or the sweep start. It was measured on 1,918 passes: every
+named and random case, the two chained cases of ``make perf-plx``, and
+scenes built to slow the pass (runs that each merge two plots, records
+waiting in the FIFO, plots separated by live boundaries). Every pass ended
+at least 19 cycles within the bound, and none used more than 65% of it.

@@ -8,11 +8,12 @@ import sys
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
-from plxmodel import random_scenes, scenes  # noqa: E402
+from plxmodel import random_scenes, scenes, scenes_spec  # noqa: E402
 from plxmodel.casefile import scene_folder  # noqa: E402
 
 
 SCENES = dict(scenes.SCENES)
+SCENES.update(scenes_spec.SCENES)
 SCENES.update(random_scenes.SCENES)
 
 
@@ -23,10 +24,10 @@ def main():
     parser.add_argument("--seed", type=int, help="seed of a random scene, in place of its own")
     args = parser.parse_args()
     if args.name == "list":
-        print("\n".join(sorted(set(SCENES) - set(random_scenes.KEPT))))
+        print("\n".join(sorted(set(SCENES) - set(random_scenes.KEPT) - set(scenes.FAILING))))
         return 0
     if args.name == "kept":
-        print("\n".join(sorted(random_scenes.KEPT)))
+        print("\n".join(sorted(set(random_scenes.KEPT) | set(scenes.FAILING))))
         return 0
     if args.name == "themes":
         print("\n".join(random_scenes.THEMES))

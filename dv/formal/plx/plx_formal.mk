@@ -2,14 +2,15 @@
 # plx_formal.mk : plot extractor proof targets
 # =============================================================================
 # Run from the repository root. The bounded proofs and the reach cover take
-# pk_plx_asc at PLOT_MAX = 4, and the ids and lists proofs again at
-# PLOT_MAX = 8. The store's read data is cut, so the pass sees any store
-# contents (the cell proof ties the N field to a shadow of the writes), and
-# the report unit is replaced by a model of the close queue. The id pool and
-# the list reader are also proved alone for every depth, each under
-# assumptions on its ports that the bounded proof of the whole unit asserts,
-# so the ids and lists properties as a whole hold only up to that bound. The
-# kind and bound of each proof are given above its target.
+# pk_plx_asc at PLOT_MAX = 4, the ids and lists proofs again at PLOT_MAX = 8,
+# the id budget at PLOT_MAX = 2 and the cell proof at PLOT_MAX = 8. The
+# store's read data is cut, so the pass sees any store contents (the cell
+# proof ties the N field to a shadow of the writes), and the report unit is
+# replaced by a model of the close queue. The id pool and the list reader are
+# also proved alone for every depth, each under assumptions on its ports that
+# the bounded proof of the whole unit asserts, so the ids and lists properties
+# as a whole hold only up to that bound. The kind and bound of each proof are
+# given above its target.
 
 BUILD_DIR ?= build
 
@@ -17,16 +18,23 @@ PLX_FORMAL_DIR := $(BUILD_DIR)/formal
 PLX_FORMAL_SBY := dv/formal/plx/plx_asc.sby
 PLX_IDS_SBY    := dv/formal/plx/plx_ids.sby
 PLX_LISTS_SBY  := dv/formal/plx/plx_lists.sby
+PLX_CELLS_SBY  := dv/formal/plx/plx_cells.sby
 
 .PHONY: formal-plx formal-plx-all formal-plx-ids formal-plx-lists formal-plx-cells \
         formal-plx-cover formal-plx-ids-prove formal-plx-ids-bmc formal-plx-ids-bmc8 \
         formal-plx-ids-budget formal-plx-ids-cover formal-plx-lists-prove formal-plx-lists-bmc \
-        formal-plx-lists-bmc8 formal-plx-lists-cover
+        formal-plx-lists-bmc8 formal-plx-lists-cover \
+        formal-plx-cells-all formal-plx-cells-in formal-plx-cells-in-records \
+        formal-plx-cells-in-fifo formal-plx-cells-in-sweep formal-plx-cells-in-cover \
+        formal-plx-cells-in-full \
+        formal-plx-cells-run formal-plx-cells-run-prove formal-plx-cells-run-cover \
+        formal-plx-cells-fin formal-plx-cells-fin-prove formal-plx-cells-fin-cover
 
 formal-plx:
 	@$(MAKE) --no-print-directory -j2 formal-plx-all
 
-formal-plx-all: formal-plx-ids formal-plx-lists formal-plx-cells formal-plx-cover
+formal-plx-all: formal-plx-cells-in-full formal-plx-ids formal-plx-lists formal-plx-cells formal-plx-cover \
+                formal-plx-cells-all
 
 # -----------------------------------------------------------------------------
 # Ids: every id in exactly one place
@@ -88,3 +96,63 @@ formal-plx-cells:
 # passes and a close dropped at a full queue (cover, depth 40)
 formal-plx-cover:
 	@sh dv/formal/prove.sh plx-cover $(PLX_FORMAL_SBY) pass_cover $(PLX_FORMAL_DIR)/plx_cover
+
+# -----------------------------------------------------------------------------
+# Cell conservation from the input port to the plot records
+# -----------------------------------------------------------------------------
+# These proofs take pk_plx_in, pk_plx_run and pk_plx_fin alone, the report
+# unit at PLOT_MAX = 4. Each proves the item stream that the next one
+# assumes, and the association's share is formal-plx-cells above.
+formal-plx-cells-all: formal-plx-cells-in formal-plx-cells-run formal-plx-cells-fin
+
+formal-plx-cells-in: formal-plx-cells-in-full formal-plx-cells-in-records \
+                     formal-plx-cells-in-fifo formal-plx-cells-in-sweep formal-plx-cells-in-cover
+
+# records: one verdict per record, item order (k-induction, depth 4)
+formal-plx-cells-in-records:
+	@sh dv/formal/prove.sh plx-cells-in-records $(PLX_CELLS_SBY) in_records \
+	    $(PLX_FORMAL_DIR)/plx_cells_in_records
+
+# fifo: one symbolic record through the FIFO (k-induction, depth 4)
+formal-plx-cells-in-fifo:
+	@sh dv/formal/prove.sh plx-cells-in-fifo $(PLX_CELLS_SBY) in_fifo \
+	    $(PLX_FORMAL_DIR)/plx_cells_in_fifo
+
+# sweep: a symbolic detection leaves in the sweep of its sequence (bounded, depth 20)
+formal-plx-cells-in-sweep:
+	@sh dv/formal/prove.sh plx-cells-in-sweep $(PLX_CELLS_SBY) in_sweep \
+	    $(PLX_FORMAL_DIR)/plx_cells_in_sweep
+
+# reach: a sent and a consumed detection, an error (cover, depth 24)
+formal-plx-cells-in-cover:
+	@sh dv/formal/prove.sh plx-cells-in-cover $(PLX_CELLS_SBY) in_cover \
+	    $(PLX_FORMAL_DIR)/plx_cells_in_cover
+
+# reach: a full input FIFO from one fixed sweep (cover, depth 116), started first
+formal-plx-cells-in-full:
+	@sh dv/formal/prove.sh plx-cells-in-full $(PLX_CELLS_SBY) in_full \
+	    $(PLX_FORMAL_DIR)/plx_cells_in_full
+
+formal-plx-cells-run: formal-plx-cells-run-prove formal-plx-cells-run-cover
+
+# run: cells of detections and runs (k-induction, depth 4)
+formal-plx-cells-run-prove:
+	@sh dv/formal/prove.sh plx-cells-run $(PLX_CELLS_SBY) run_prove \
+	    $(PLX_FORMAL_DIR)/plx_cells_run
+
+# reach: valley, extent and boundary cuts, a full item buffer (cover, depth 24)
+formal-plx-cells-run-cover:
+	@sh dv/formal/prove.sh plx-cells-run-cover $(PLX_CELLS_SBY) run_cover \
+	    $(PLX_FORMAL_DIR)/plx_cells_run_cover
+
+formal-plx-cells-fin: formal-plx-cells-fin-prove formal-plx-cells-fin-cover
+
+# fin: closes, verdicts, records and drops (k-induction, depth 4, PLOT_MAX = 4)
+formal-plx-cells-fin-prove:
+	@sh dv/formal/prove.sh plx-cells-fin $(PLX_CELLS_SBY) fin_prove \
+	    $(PLX_FORMAL_DIR)/plx_cells_fin
+
+# reach: a drop, its count pushed, a rejection and a record (cover, depth 24)
+formal-plx-cells-fin-cover:
+	@sh dv/formal/prove.sh plx-cells-fin-cover $(PLX_CELLS_SBY) fin_cover \
+	    $(PLX_FORMAL_DIR)/plx_cells_fin_cover
