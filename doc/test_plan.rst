@@ -604,9 +604,11 @@ closes and the start of a second.
 
 The budget proof checks that no plot is started without a free id, and that
 a close at a full queue is dropped with its id freed. Open ids may never
-exceed PLOT_MAX (``a_budget_open``), closed ids not yet returned may never
-exceed PLOT_MAX (``a_budget_closed``), an allocation must leave at least one
-of the 2 PLOT_MAX ids unowned (``a_budget_alloc``), a close with room in the
+exceed PLOT_MAX (``a_open_ids``) and must equal OPEN in every cycle
+(``a_open_ids_count``), closed ids not yet returned may never exceed
+PLOT_MAX (``a_closed_ids``), an allocation must find fewer than PLOT_MAX
+plots open (``a_alloc_budget``) and leave at least one of the 2 PLOT_MAX ids
+unowned (``a_budget_alloc``), a close with room in the
 queue is pushed (``a_push_room``), and a close at a full queue is dropped
 and its id goes back to the pool in the same cycle (``a_drop_full``). The
 properties are part of the id proofs at every size. PLOT_MAX = 2 is the
@@ -665,7 +667,8 @@ plx-ids            bounded, depth 32       PLOT_MAX = 4  a_free_place, a_open_pl
                                                          a_ids_inflight, a_pass_flush,
                                                          a_bank_counts, a_pass_active,
                                                          a_pipe_empty, a_budget_alloc,
-                                                         a_budget_open, a_budget_closed,
+                                                         a_alloc_budget, a_open_ids,
+                                                         a_open_ids_count, a_closed_ids,
                                                          a_push_room, a_drop_full
 plx-ids8           bounded, depth 23       PLOT_MAX = 8  as plx-ids                            77
 plx-budget         bounded, depth 36       PLOT_MAX = 2  as plx-ids                            31

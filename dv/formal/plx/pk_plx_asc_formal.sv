@@ -439,8 +439,10 @@ module pk_plx_asc_formal #(
       always_ff @(posedge clk) begin
         if (rst_n) begin
           a_budget_alloc : assert (!id_alloc || owned < IDS);
-          a_budget_open : assert (open_cnt <= PLOT_MAX);
-          a_budget_closed : assert (closed_cnt <= PLOT_MAX);
+          a_alloc_budget : assert (!id_alloc || open_cnt < PLOT_MAX);
+          a_open_ids : assert (open_cnt <= PLOT_MAX);
+          a_closed_ids : assert (closed_cnt <= PLOT_MAX);
+          a_open_ids_count : assert (asc_open == open_cnt);
           a_push_room : assert (!close_req || fin_cq_full || asc_cq_push);
           a_drop_full : assert (!close_req || !fin_cq_full ||
                                 (asc_dropped && !asc_cq_push && u_asc.u_ids.free_valid &&
