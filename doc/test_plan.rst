@@ -615,13 +615,13 @@ properties are part of the id proofs at every size. PLOT_MAX = 2 is the
 smallest size at which a full list and a full queue meet within a few
 passes.
 
-On the RTL as it stands, ``a_budget_open`` fails at cycle 28 of the
-PLOT_MAX = 2 proof and at cycle 30 of the PLOT_MAX = 4 proof. The plot that
-an azimuth split starts takes its id one cycle before the split plot closes
-and gives up its own, so PLOT_MAX + 1 ids are owned by open plots for one
-cycle. With PLOT_MAX plots open and the close queue full, that allocation
-finds every id owned, and the id of the dropped split plot reaches the pool
-one cycle too late.
+The budget proof found a fault that the other tasks did not reach. The plot
+that an azimuth split started took its id one cycle before the split plot
+closed and gave up its own, so PLOT_MAX + 1 ids were owned by open plots for
+one cycle (``a_open_ids``, cycle 28 at PLOT_MAX = 2 and cycle 30 at
+PLOT_MAX = 4). With PLOT_MAX plots open and the close queue full, that
+allocation found every id owned. The split plot now closes first, and its
+successor takes its id in the cycle after.
 
 ``pk_plx_run`` is not part of the cell proof.
 
@@ -645,10 +645,8 @@ the words of the new bank), and those invariants have not been written.
 
 The tasks, their kind and size, and the times measured with
 ``make formal-plx`` on a shared machine at a load of about 10 are given in
-the table below (8 minutes 47 seconds in all). The budget and id proofs
-fail on ``a_budget_open`` at cycles 28 and 30, as described above, and their
-times are those of a run with the failing trace replayed by simulation.
-Every other task passed.
+the table below. Every task passed, and the whole target, with the cell
+tasks below, took 8 minutes.
 
 =================  ======================  ============  ====================================  ========
 Task               Kind                    Size          Properties                            Time (s)
@@ -657,7 +655,7 @@ plx-ids-prove      k-induction, length 1   PLOT_MAX = 4  a_free_place, a_alloc_f
                                                          a_pool_bound, a_spill_bound,
                                                          a_ids_ret_ready, a_ids_count,
                                                          a_ids_counting, a_ids_inflight
-plx-ids            bounded, depth 32       PLOT_MAX = 4  a_free_place, a_open_place,           82
+plx-ids            bounded, depth 32       PLOT_MAX = 4  a_free_place, a_open_place,           138
                                                          a_alloc_free, a_close_open,
                                                          a_merge_open, a_one_free,
                                                          a_alloc_avail, a_pool_bound,
@@ -670,23 +668,23 @@ plx-ids            bounded, depth 32       PLOT_MAX = 4  a_free_place, a_open_pl
                                                          a_alloc_budget, a_open_ids,
                                                          a_open_ids_count, a_closed_ids,
                                                          a_push_room, a_drop_full
-plx-ids8           bounded, depth 23       PLOT_MAX = 8  as plx-ids                            77
-plx-budget         bounded, depth 36       PLOT_MAX = 2  as plx-ids                            31
-plx-lists-prove    k-induction, length 3   PLOT_MAX = 8  a_list_interval, a_list_order,        6
+plx-ids8           bounded, depth 23       PLOT_MAX = 8  as plx-ids                            74
+plx-budget         bounded, depth 36       PLOT_MAX = 2  as plx-ids                            114
+plx-lists-prove    k-induction, length 3   PLOT_MAX = 8  a_list_interval, a_list_order,        8
                                                          a_rdq_word, a_rdq_done, a_rdq_end,
                                                          a_rdq_ptr, a_rdq_popped,
                                                          a_rdq_held, a_rdq_taken,
                                                          a_rdq_sorted, a_rdq_next,
                                                          a_rdq_inflight, a_rdq_last
-plx-lists          bounded, depth 31       PLOT_MAX = 4  a_list_wr_interval, a_list_wr_order,  185
+plx-lists          bounded, depth 31       PLOT_MAX = 4  a_list_wr_interval, a_list_wr_order,  177
                                                          a_list_wr_bnd, a_list_interval,
                                                          a_list_order, a_bq_order
-plx-lists8         bounded, depth 22       PLOT_MAX = 8  as plx-lists                          54
+plx-lists8         bounded, depth 22       PLOT_MAX = 8  as plx-lists                          40
 plx-cells          bounded, depth 20       PLOT_MAX = 8  a_cells                               18
-plx-ids-cover      cover, depth 30         PLOT_MAX = 4  c_ids_spill, c_ids_refill,            1
+plx-ids-cover      cover, depth 30         PLOT_MAX = 4  c_ids_spill, c_ids_refill,            2
                                                          c_ids_reuse
-plx-lists-cover    cover, depth 24         PLOT_MAX = 8  c_rdq_full, c_rdq_second              2
-plx-cover          cover, depth 40         PLOT_MAX = 4  c_pass, c_close, c_second_pass,       161
+plx-lists-cover    cover, depth 24         PLOT_MAX = 8  c_rdq_full, c_rdq_second              1
+plx-cover          cover, depth 40         PLOT_MAX = 4  c_pass, c_close, c_second_pass,       157
                                                          c_list_second, c_list_full,
                                                          c_id_reuse, c_flush, c_drop
 =================  ======================  ============  ====================================  ========
