@@ -197,7 +197,8 @@ module pk_plx_asc_formal #(
   // use until its id is returned. The report path takes the head at most once
   // every PLX_SLOT cycles and returns its id once the sums are read. The plots
   // that it holds after that own no id, so they are not modelled. Every
-  // request holds until it is taken.
+  // request holds until it is taken. Store reads are left out of the ids and
+  // lists proofs, because the pass takes the store port first.
   localparam QUEUE_W = $clog2(PLOT_MAX) + 1;
 
   logic [PLX_ID_W-1:0] queue_id_q[PLOT_MAX];
