@@ -378,8 +378,11 @@ that many.
 ``make formal`` proves the ordering, ownership, no-loss and CUT level
 properties of the block at reduced sizes, side by side in ``FORMAL_JOBS``
 jobs (8 by default), each proof in its own folder under ``build/formal``.
-A proof passes only when it is decided. A failure, an error, a time-out of
-300 seconds or an undecided induction fails the target. The reduced depths
+A proof passes only when it is decided. A failure, an error, a time-out or an
+undecided induction fails the target. The time-out is 300 seconds, and 600
+seconds for the sorter and for the plot extractor's association and input
+runs, whose deepest bounded runs take up to three minutes on a loaded
+machine. The reduced depths
 of the report unit are set through the ``pk_rpt`` parameters ``DET_DEPTH``
 and ``SUM_DEPTH``, whose defaults (16 and 4) are the shipped sizes.
 

@@ -155,7 +155,7 @@ plx-one:
 	$(if $(filter chain,$(PLX_TEST)),cmd="$$cmd && $(PYTHON) $(PLX_TB_DIR)/chain_check.py $(PLX_LOG_DIR)/$$name.beats";) \
 	out=$$($(PLX_RUN) $$log sh -c "$$cmd" 2>&1); \
 	status=$$?; \
-	printf '%-4s %-18s %-8s %-18s %s\n' $$([ $$status -eq 0 ] && echo PASS || echo FAIL) \
+	printf '%-4s %-18s %-10s %-19s %s\n' $$([ $$status -eq 0 ] && echo PASS || echo FAIL) \
 	    "$(PLX_SIM)$(PLX_INIT)" $(PLX_TEST)$(if $(PLX_SINK),/$(PLX_SINK)) $(PLX_CASE) "$$(echo "$$out" | head -n 1)"; \
 	[ $$status -eq 0 ] || echo "$$out" | tail -n +2 | sed 's/^/    /'; \
 	exit $$status

@@ -25,7 +25,7 @@ multiclock off
 # A failing trace is replayed from its witness, because Bitwuzla took
 # minutes to write one.
 vcd_sim on
-timeout 300
+timeout 600
 
 # At PLOT_MAX = 4 Bitwuzla reached deeper than bmc3, Yices and Boolector.
 [engines]

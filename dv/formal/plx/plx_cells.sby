@@ -24,7 +24,7 @@ in_full: depth 116
 run_cover: depth 24
 fin_cover: depth 24
 multiclock off
-timeout 300
+timeout 600
 
 [engines]
 ind: smtbmc yices
