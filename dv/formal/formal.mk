@@ -13,7 +13,8 @@
 #   ingest            sweep buffer of 8 cells (L = 4 to 8), M = 1 to 16
 #   report            N = 8, detection FIFO of 4 records, summary queue of 2
 #   plx               PLOT_MAX = 8 (association, input, run and list reader),
-#                     PLOT_MAX = 4 (id pool and report unit)
+#                     PLOT_MAX = 4 (association, id pool and report unit),
+#                     PLOT_MAX = 2 (id budget across association and report)
 
 FORMAL_DIR   ?= $(BUILD_DIR)/formal
 FORMAL_JOBS  ?= 8
