@@ -33,6 +33,23 @@ SEEDS = {
     "chain_clutter_patch": 5105,
     "chain_long_target":   5106,
     "chain_dense":         5107,
+    "chain_held_link":     5109,
+}
+
+# =============================================================================
+# Extractor settings
+# =============================================================================
+# Written over APB before ENABLE. A scene left out runs at the reset values.
+SETTINGS = {
+    "chain_extended":      {"GAP_R": 2, "MIN_CELLS": 4, "MIN_SWEEPS": 2},
+    "chain_split_pair":    {"SPLIT_DROP": 0x0600, "GAP_AZ": 1},
+    "chain_merge_bridge":  {"GAP_R": 0, "SPLIT_DROP": 0, "GAP_AZ": 3},
+    "chain_azimuth_wrap":  {"GAP_AZ": 4, "MIN_SWEEPS": 2},
+    "chain_sea_edge":      {"GAP_R": 0, "MIN_CELLS": 3},
+    "chain_clutter_patch": {"EXT_R": 4, "MIN_CELLS": 2},
+    "chain_long_target":   {"EXT_AZ": 16, "MIN_SWEEPS": 3},
+    "chain_dense":         {"GAP_R": 3, "EXT_R": 32, "SPLIT_DROP": 0, "MIN_CELLS": 8},
+    "chain_held_link":     {"GAP_AZ": 3, "MIN_CELLS": 2},
 }
 
 
@@ -293,6 +310,26 @@ def chain_dense(seed):
     return finish(c)
 
 
+def chain_held_link(seed):
+    """Four targets in every sweep for the run with the link held, OS at L = 128.
+
+    The case is written for a report sink that is not always ready, so the
+    detector's drop counts and OVERFLOW flags are not checked against the
+    detector model.
+    """
+    c = Case("chain_held_link", seed, sink_ready_pct=50)
+    length = 128
+    c.configure(mode=OS, n=32, p=16, g=2, kos=24, m=1, length=length,
+                scalars=offsets(os_=2.5))
+    c.sync()
+    targets = [Target(cell=30, azimuth=0x0000, snr_db=30.0, extent=4, beamwidth=1 << 20),
+               Target(cell=60, azimuth=0x0600, snr_db=28.0, extent=6, beamwidth=900, swerling=2),
+               Target(cell=85, azimuth=0x0400, snr_db=30.0, extent=3, beamwidth=700, swerling=2),
+               Target(cell=105, azimuth=0x0900, snr_db=26.0, extent=5, beamwidth=900, swerling=2)]
+    scan(c, length, tags_from(0x0000, 0x40, 48), Clutter(), targets)
+    return finish(c)
+
+
 SCENES = {
     "chain_extended": chain_extended,
     "chain_split_pair": chain_split_pair,
@@ -302,8 +339,11 @@ SCENES = {
     "chain_clutter_patch": chain_clutter_patch,
     "chain_long_target": chain_long_target,
     "chain_dense": chain_dense,
+    "chain_held_link": chain_held_link,
 }
 assert sorted(SCENES) == sorted(SEEDS)
+assert set(SETTINGS) <= set(SCENES)
+assert all(name in plx_regs.FIELDS for values in SETTINGS.values() for name in values)
 
 
 # =============================================================================
@@ -330,6 +370,8 @@ def expected_records(case):
 def summarize(name, case):
     """One line of records in, plots out, largest plot and flag counts."""
     model = Extractor()
+    for field, value in SETTINGS.get(name, {}).items():
+        assert not model.write(field, value), "%s: %s = %d refused" % (name, field, value)
     model.write("CTRL", plx_regs.CTRL_ENABLE)
     records = expected_records(case)
     model.records(records)
@@ -344,6 +386,16 @@ def summarize(name, case):
                 max((p.sweeps for p in plots), default=0),
                 model.counters["CNT_REJECTED"], model.counters["CNT_DROPPED"],
                 " ".join("%s=%d" % kv for kv in flags.items())))
+
+
+def write_settings(name, outdir):
+    """plx_regs.txt of the case: register name, address and value in hex."""
+    if name not in SETTINGS:
+        return
+    with open(os.path.join(outdir, "plx_regs.txt"), "w") as out:
+        out.write("# extractor settings of %s, written by chain_scenes.py\n" % name)
+        for field, value in SETTINGS[name].items():
+            out.write("%-10s %03x %08x\n" % (field, plx_regs.FIELDS[field][0], value))
 
 
 # =============================================================================
@@ -366,6 +418,7 @@ def main():
         parser.error("unknown scene or missing outdir (known: %s)" % " ".join(SCENES))
     case = SCENES[args.name](SEEDS[args.name] if args.seed is None else args.seed)
     case.write(args.outdir)
+    write_settings(args.name, args.outdir)
     return 0
 
 

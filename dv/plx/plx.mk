@@ -43,6 +43,13 @@ PLX_CHAIN_SCENES ?= $(shell $(PYTHON) $(CHAIN_GEN) list)
 PLX_CHAIN_CASES  ?= smoke_ca ca_family $(PLX_CHAIN_SCENES)
 PLX_CHAIN_SINK_CASES ?= chain_extended chain_split_pair chain_dense
 PLX_CHAIN_SINK_PCT   ?= 25
+# Held-link runs: the testbench holds the link between the two blocks for
+# stretches of about PLX_CHAIN_HOLD cycles, PLX_CHAIN_FREE apart, so that
+# pk_cfar drops records and merges summaries. Their cases must be written
+# for a report sink that is not always ready.
+PLX_CHAIN_HOLD_CASES ?= chain_held_link
+PLX_CHAIN_HOLD       ?= 6000
+PLX_CHAIN_FREE       ?= 3000
 # The random themes run in PLX_CASES. Seeds kept from soak runs and named
 # cases that fail run in test-plx alone, because coverage-plx fails on any
 # failing run.
@@ -97,7 +104,7 @@ plx-cases:
 	@$(if $(strip $(PLX_CASES)),,echo "plx-cases: no plot extractor cases from $(PLX_GEN)"; exit 1;) \
 	$(MAKE) -f $(firstword $(MAKEFILE_LIST)) --no-print-directory \
 	    $(foreach c,$(plx_all_cases),$(PLX_CASE_DIR)/$(c).stamp) \
-	    $(foreach c,$(PLX_CHAIN_CASES),$(PLX_CHAIN_DIR)/$(c).stamp)
+	    $(foreach c,$(sort $(PLX_CHAIN_CASES) $(PLX_CHAIN_HOLD_CASES)),$(PLX_CHAIN_DIR)/$(c).stamp)
 
 # Binaries for every PLOT_MAX that the cases ask for, and the chain.
 plx_sizes = sizes=$$(awk '$$1 == "plot_max" { print $$2 }' \
@@ -107,7 +114,7 @@ plx-build: plx-cases
 	@$(plx_sizes); \
 	$(if $(plx_vl),$(MAKE) -f $(firstword $(MAKEFILE_LIST)) --no-print-directory -j $(PLX_JOBS) \
 	    $$(for p in $$sizes; do echo $(PLX_OUT)/vl_p$$p/Vtb_plx; done) \
-	    $(if $(PLX_CHAIN_CASES),$(PLX_OUT)/vl_chain/Vtb_chain))
+	    $(if $(PLX_CHAIN_CASES)$(PLX_CHAIN_HOLD_CASES),$(PLX_OUT)/vl_chain/Vtb_chain))
 
 # Every case and build that test-plx runs on, without a run
 test-plx-build: plx-build
@@ -117,20 +124,23 @@ test-plx-build: plx-build
 	    $(call sim_build,$(PLX_EXTRA) -f $(PLX_RTL_F) -f $(PLX_TB_DIR)/tb_plx.f -GPLOT_MAX=$$p,tb_plx) \
 	        || exit 1; \
 	done; \
-	$(if $(PLX_CHAIN_CASES),$(call sim_build,$(PLX_EXTRA) -f $(CFAR_RTL_F) -f $(PLX_RTL_F) \
+	$(if $(PLX_CHAIN_CASES)$(PLX_CHAIN_HOLD_CASES),$(call sim_build,$(PLX_EXTRA) -f $(CFAR_RTL_F) -f $(PLX_RTL_F) \
 	    -f $(PLX_TB_DIR)/tb_chain.f,tb_chain),true),true)
 
 # -----------------------------------------------------------------------------
 # One run
 # -----------------------------------------------------------------------------
 # make plx-one PLX_SIM=verilator|sim PLX_TEST=case|reset|chain PLX_CASE=name
-#              [PLX_INIT=_random] [PLX_SINK=percent]
-# PLX_INIT=_random starts pk_plx from a random two-state value, and PLX_SINK
-# overrides the ready percentage of the case's plot sink.
+#              [PLX_INIT=_random] [PLX_SINK=percent] [PLX_HOLD=cycles]
+# PLX_INIT=_random starts pk_plx from a random two-state value, PLX_SINK
+# overrides the ready percentage of the case's plot sink, and PLX_HOLD holds
+# the chain's link for stretches of about that many cycles, PLX_CHAIN_FREE
+# apart.
 PLX_SIM  ?= verilator
 PLX_TEST ?= case
 PLX_INIT ?=
 PLX_SINK ?=
+PLX_HOLD ?=
 
 plx_dir    = $(if $(filter chain,$(PLX_TEST)),$(PLX_CHAIN_DIR),$(PLX_CASE_DIR))/$(PLX_CASE)
 plx_top    = $(if $(filter chain,$(PLX_TEST)),tb_chain,tb_plx)
@@ -142,9 +152,10 @@ plx-one:
 	@dir=$(plx_dir); \
 	size=$$(awk '$$1 == "plot_max" { print $$2 }' $$dir/params.txt 2>/dev/null); \
 	size=$${size:-256}; \
-	name=$(PLX_SIM)$(PLX_INIT)_$(PLX_TEST)$(if $(PLX_SINK),_sink$(PLX_SINK))_$(PLX_CASE); \
+	name=$(PLX_SIM)$(PLX_INIT)_$(PLX_TEST)$(if $(PLX_SINK),_sink$(PLX_SINK))$(if $(PLX_HOLD),_hold$(PLX_HOLD))_$(PLX_CASE); \
 	log=$(PLX_LOG_DIR)/$$name.log; \
-	plus="+case=$$dir +seed=$(PLX_SEED) +test=$(PLX_TEST) $(if $(PLX_SINK),+sink_ready_pct=$(PLX_SINK))"; \
+	plus="+case=$$dir +seed=$(PLX_SEED) +test=$(PLX_TEST) $(if $(PLX_SINK),+sink_ready_pct=$(PLX_SINK)) \
+	    $(if $(PLX_HOLD),+link_hold=$(PLX_HOLD) +link_free=$(PLX_CHAIN_FREE))"; \
 	$(if $(filter chain,$(PLX_TEST)),plus="$$plus +chain_log=$(PLX_LOG_DIR)/$$name.beats";) \
 	if [ "$(PLX_SIM)" = verilator ]; then \
 	    cmd="$(plx_binary) $$plus +verilator+seed+$(PLX_SEED) +verilator+error+limit+20 \
@@ -156,7 +167,7 @@ plx-one:
 	out=$$($(PLX_RUN) $$log sh -c "$$cmd" 2>&1); \
 	status=$$?; \
 	printf '%-4s %-18s %-8s %-18s %s\n' $$([ $$status -eq 0 ] && echo PASS || echo FAIL) \
-	    "$(PLX_SIM)$(PLX_INIT)" $(PLX_TEST)$(if $(PLX_SINK),/$(PLX_SINK)) $(PLX_CASE) "$$(echo "$$out" | head -n 1)"; \
+	    "$(PLX_SIM)$(PLX_INIT)" $(PLX_TEST)$(if $(PLX_SINK),/$(PLX_SINK))$(if $(PLX_HOLD),/hold) $(PLX_CASE) "$$(echo "$$out" | head -n 1)"; \
 	[ $$status -eq 0 ] || echo "$$out" | tail -n +2 | sed 's/^/    /'; \
 	exit $$status
 
@@ -182,6 +193,7 @@ test-plx: plx-build
 	    for c in $(PLX_RANDOM_CASES); do echo "PLX_SIM=$$s PLX_TEST=case PLX_CASE=$$c PLX_INIT=_random" >>$$runs; done; \
 	    for c in $(PLX_CHAIN_CASES); do echo "PLX_SIM=$$s PLX_TEST=chain PLX_CASE=$$c PLX_INIT=" >>$$runs; done; \
 	    for c in $(PLX_CHAIN_SINK_CASES); do echo "PLX_SIM=$$s PLX_TEST=chain PLX_CASE=$$c PLX_INIT= PLX_SINK=$(PLX_CHAIN_SINK_PCT)" >>$$runs; done; \
+	    for c in $(PLX_CHAIN_HOLD_CASES); do echo "PLX_SIM=$$s PLX_TEST=chain PLX_CASE=$$c PLX_INIT= PLX_HOLD=$(PLX_CHAIN_HOLD)" >>$$runs; done; \
 	done; \
 	xargs -P $(PLX_JOBS) -L 1 $(MAKE) -f $(firstword $(MAKEFILE_LIST)) --no-print-directory -s plx-one \
 	    <$$runs >$$results 2>$(PLX_OUT)/xargs.err; \

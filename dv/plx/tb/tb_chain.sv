@@ -14,6 +14,12 @@ module tb_chain;
   localparam int RESET_CYCLES = 16;
   localparam int DRAIN_CYCLES = 2000;
 
+  // lost summaries field of a detector summary, beat 0
+  localparam int SUM_LOST_LSB = 48;
+  localparam int SUM_LOST_W   = 8;
+
+`include "pk_regs.vh"
+
   // ===========================================================================
   // Clock, reset and time base
   // ===========================================================================
@@ -53,12 +59,22 @@ module tb_chain;
   logic [63:0] plot_tdata;
   logic        plot_tlast;
   logic        plx_irq;
+  logic        link_tvalid;
+  logic        link_tready;
+  logic        link_hold;
+  logic        link_pending;
+
+  // Link hold
+  // A held beat that pk_plx has already seen stays offered until it is
+  // taken, so the hold never withdraws tvalid on either side.
+  assign link_tvalid   = m_axis_tvalid && !link_hold;
+  assign m_axis_tready = link_tready && !link_hold;
 
   pk_plx u_plx (
       .clk          (clk),
       .rst_n        (rst_n),
-      .s_axis_tvalid(m_axis_tvalid),
-      .s_axis_tready(m_axis_tready),
+      .s_axis_tvalid(link_tvalid),
+      .s_axis_tready(link_tready),
       .s_axis_tdata (m_axis_tdata),
       .s_axis_tlast (m_axis_tlast),
       .psel         (plx_psel),
@@ -91,6 +107,11 @@ module tb_chain;
   longint      max_cycles;
   int          dec_expected;
   int          rec_expected;
+  int          sink_pct;
+  int          hold_mean;
+  int          free_mean;
+  logic [11:0] plx_reg_addr[$];
+  logic [31:0] plx_reg_data[$];
 
   // ===========================================================================
   // Run state
@@ -110,6 +131,13 @@ module tb_chain;
   longint      last_progress;
   logic [63:0] rng_state;
   logic [63:0] plot_beats[REC_BEATS];
+  logic [63:0] hold_state;
+  int          hold_left;
+  int          holds;
+  longint      held_cycles;
+  int          overflow_sums;
+  int          merged_sums;
+  int          lost_sums;
 
 `include "tb_cfar_host.svh"
 
@@ -152,9 +180,15 @@ module tb_chain;
       if ($sscanf(line, "%s %d", key, value) != 2) setup_fail($sformatf("params.txt unreadable: %s", line));
       if (key == "instances" && value != 1) setup_fail("the chain takes a single-instance case");
       if (key == "watchdog") watchdog = value;
+      if (key == "sink_ready_pct") sink_pct = value;
     end
     $fclose(fd);
   endtask
+
+  // uniform over mean/2 .. 3 mean/2 cycles
+  function automatic int stretch(input int mean, input logic [63:0] state);
+    return mean / 2 + int'(state % 64'(mean + 1));
+  endfunction
 
   function automatic int count_lines(input string name, input byte first);
     int    fd;
@@ -168,6 +202,27 @@ module tb_chain;
     $fclose(fd);
     return count;
   endfunction
+
+  // Extractor settings of the case, one line per register with its name,
+  // address and value. Without the file pk_plx runs at its reset values.
+  task automatic load_plx_regs();
+    int          fd;
+    int          line_no;
+    string       line;
+    string       name;
+    logic [11:0] addr;
+    logic [31:0] data;
+    fd = $fopen({case_dir, "/plx_regs.txt"}, "r");
+    if (fd == 0) return;
+    line_no = 0;
+    while (next_line(fd, line_no, line)) begin
+      if ($sscanf(line, "%s %h %h", name, addr, data) != 3)
+        setup_fail($sformatf("plx_regs.txt line %0d unreadable: %s", line_no, line));
+      plx_reg_addr.push_back(addr);
+      plx_reg_data.push_back(data);
+    end
+    $fclose(fd);
+  endtask
 
   // ===========================================================================
   // Plot extractor host
@@ -225,21 +280,44 @@ module tb_chain;
   // record stream: pk_plx must never hold pk_cfar back
   always @(posedge clk) begin
     if (!rst_n) begin
-      tready_up = 0;
-      rec_beat  = 0;
+      tready_up    = 0;
+      rec_beat     = 0;
+      link_pending = 1'b0;
     end else begin
-      if (tready_up && !m_axis_tready) tready_low++;
-      if (m_axis_tready) tready_up = 1;
+      if (tready_up && !link_tready) tready_low++;
+      if (link_tready) tready_up = 1;
+      link_pending = link_tvalid && !link_tready;
       if (m_axis_tvalid && m_axis_tready) begin
         last_progress = cycle;
         log_line($sformatf("I %016h %0d", m_axis_tdata, m_axis_tlast));
-        if (rec_beat == 0 && m_axis_tdata[PLX_B0_TYPE_LSB+:PLX_TYPE_W] == PLX_TYPE_SUM) summaries_in++;
+        if (rec_beat == 0 && m_axis_tdata[PLX_B0_TYPE_LSB+:PLX_TYPE_W] == PLX_TYPE_SUM) begin
+          summaries_in++;
+          if (m_axis_tdata[PLX_B0_SFLAGS_LSB+PLX_SFLAG_OVERFLOW]) overflow_sums++;
+          if (m_axis_tdata[PLX_B0_SFLAGS_LSB+PLX_SFLAG_MERGED]) merged_sums++;
+          lost_sums += int'(m_axis_tdata[SUM_LOST_LSB+:SUM_LOST_W]);
+        end
         rec_beat++;
         if (m_axis_tlast) begin
           records_in++;
           rec_beat = 0;
         end
       end
+    end
+  end
+
+  // Stretches of random length around the means, held only while the
+  // detector input runs, so that the last summaries always reach pk_plx.
+  always @(negedge clk) begin
+    if (!rst_n || hold_mean <= 0 || stim_end) begin
+      link_hold = 1'b0;
+    end else if (hold_left > 0) begin
+      hold_left--;
+      if (link_hold) held_cycles++;
+    end else if (link_hold || !link_pending) begin
+      link_hold  = !link_hold;
+      hold_state = next_random(hold_state);
+      hold_left  = stretch(link_hold ? hold_mean : free_mean, hold_state);
+      if (link_hold) holds++;
     end
   end
 
@@ -308,6 +386,10 @@ module tb_chain;
     logic        err;
     longint      quiet;
 
+    foreach (plx_reg_addr[i]) begin
+      log_line($sformatf("W %03h %08h", plx_reg_addr[i], plx_reg_data[i]));
+      plx_write(plx_reg_addr[i], plx_reg_data[i]);
+    end
     plx_write(PLX_REG_CTRL, 32'(1) << PLX_CTRL_ENABLE);
     fork
       drive_stim();
@@ -332,7 +414,10 @@ module tb_chain;
   endtask
 
   initial begin
-    string verdict;
+    string       verdict;
+    logic [31:0] rpt_drop;
+    logic [31:0] sum_lost;
+    logic        err;
 
     rst_n = 1'b1;
     #1 rst_n = 1'b0;
@@ -350,6 +435,15 @@ module tb_chain;
     tready_low   = 0;
     last_progress = 0;
     log_fd       = 0;
+    sink_pct     = 100;
+    link_hold    = 1'b0;
+    link_pending = 1'b0;
+    hold_left    = 0;
+    holds        = 0;
+    held_cycles  = 0;
+    overflow_sums = 0;
+    merged_sums  = 0;
+    lost_sums    = 0;
     apb_release  = 1'b1;
     idle_ports();
     plx_psel     = 1'b0;
@@ -362,16 +456,22 @@ module tb_chain;
     if (!$value$plusargs("sink_ready_pct=%d", ready_pct)) ready_pct = 70;
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 64'd20_000_000;
     if (!$value$plusargs("max_errors=%d", max_errors)) max_errors = 20;
+    if (!$value$plusargs("link_hold=%d", hold_mean)) hold_mean = 0;
+    if (!$value$plusargs("link_free=%d", free_mean)) free_mean = hold_mean;
     if ($value$plusargs("chain_log=%s", log_name)) begin
       log_fd = $fopen(log_name, "w");
       if (log_fd == 0) setup_fail($sformatf("cannot open %s", log_name));
     end
     load_params();
+    load_plx_regs();
+    if (hold_mean > 0 && (free_mean <= 0 || sink_pct >= 100))
+      setup_fail("+link_hold needs +link_free above 0 and a case that expects report backpressure");
     load_stim({case_dir, "/stim.txt"});
     load_apb({case_dir, "/apb.txt"});
     dec_expected = count_lines("dec_exp.txt", 0);
     rec_expected = count_lines("rpt_exp.txt", 0);
     rng_state = {32'h2545_F491 ^ seed, 32'h4F6C_DD1D} | 64'h1;
+    hold_state = {32'h6A09_E667 ^ seed, 32'hBB67_AE85} | 64'h1;
 
     repeat (RESET_CYCLES) @(posedge clk);
     rst_n <= 1'b1;
@@ -380,9 +480,22 @@ module tb_chain;
     run_chain();
 
     if (decisions != dec_expected) fail($sformatf("%0d of %0d decisions seen", decisions, dec_expected));
-    if (records_in != rec_expected)
-      fail($sformatf("%0d records passed to the extractor, the detector case expects %0d", records_in,
-                     rec_expected));
+
+    // Every record of the case either reaches pk_plx or is counted as lost
+    // by pk_cfar.
+    apb_access(1'b0, PK_REG_CNT_RPT_DROP, '0, '0, rpt_drop, err);
+    if (err !== 1'b0) fail("detector CNT_RPT_DROP read refused");
+    apb_access(1'b0, PK_REG_CNT_SUM_LOST, '0, '0, sum_lost, err);
+    if (err !== 1'b0) fail("detector CNT_SUM_LOST read refused");
+    if (records_in + int'(rpt_drop) + int'(sum_lost) != rec_expected)
+      fail($sformatf("%0d records passed to the extractor, %0d dropped and %0d summaries merged, the detector case expects %0d in all",
+                     records_in, rpt_drop, sum_lost, rec_expected));
+    if (lost_sums != int'(sum_lost))
+      fail($sformatf("summaries on the link carry %0d lost summaries, CNT_SUM_LOST reads %0d", lost_sums,
+                     sum_lost));
+    if (hold_mean == 0 && (rpt_drop != 0 || sum_lost != 0))
+      fail($sformatf("detector lost %0d records and %0d summaries with the link never held", rpt_drop,
+                     sum_lost));
     if (rec_beat != 0) fail($sformatf("record stream stopped %0d beats into a record", rec_beat));
     if (plot_beat != 0) fail($sformatf("plot stream stopped %0d beats into a record", plot_beat));
     if (tready_low != 0) fail($sformatf("extractor s_axis_tready fell for %0d cycles", tready_low));
@@ -393,12 +506,13 @@ module tb_chain;
     plx_check(PLX_REG_CNT_REJECTED, "CNT_REJECTED", -1);
     plx_check(PLX_REG_CNT_DROPPED, "CNT_DROPPED", -1);
     plx_check(PLX_REG_CNT_PLOT_FULL, "CNT_PLOT_FULL", -1);
+    log_line($sformatf("L %0d %0d %0d %0d", overflow_sums, merged_sums, rpt_drop, sum_lost));
     if (log_fd != 0) $fclose(log_fd);
 
     verdict = errors == 0 ? "PASS" : "FAIL";
-    $display("TB %s test=chain case=%s seed=%0d cycles=%0d decisions=%0d/%0d records=%0d/%0d plots=%0d tready_low=%0d errors=%0d",
+    $display("TB %s test=chain case=%s seed=%0d cycles=%0d decisions=%0d/%0d records=%0d/%0d plots=%0d tready_low=%0d holds=%0d held=%0d dropped=%0d overflow_sums=%0d merged_sums=%0d errors=%0d",
              verdict, base_name(case_dir), seed, cycle, decisions, dec_expected, records_in, rec_expected,
-             plots_out, tready_low, errors);
+             plots_out, tready_low, holds, held_cycles, rpt_drop, overflow_sums, merged_sums, errors);
     if (errors != 0) $fatal(1, "test failed");
     $finish;
   end
