@@ -1118,35 +1118,93 @@ chain_long_target      64   72      CA, N 16                     A fixed 2-cell 
 chain_dense            512  8       OS, N 16, k 8, M 2           A strong cell in every other
                                                                  cell, and a group clipped at
                                                                  full scale (SATURATED)
+chain_held_link        128  48      OS, N 32, k 24               A fixed 4-cell target and three
+                                                                 fluctuating targets of 3 to 6
+                                                                 cells in every sweep, run again
+                                                                 with the link held
 =====================  ===  ======  ===========================  ================================
+
+Each scene also writes the extractor settings that suit it into
+``plx_regs.txt`` in its case folder, one line per register with its name,
+address and value in hex. The testbench writes them over APB in file order
+before it sets ENABLE and logs every write, and the model applies the logged
+writes in the same order. ``smoke_ca`` and ``ca_family`` have no such file
+and run at the reset values. The settings are given in the table below, and
+every register not listed keeps its reset value.
+
+=====================  =====================================================
+Case                   Settings
+=====================  =====================================================
+chain_extended         GAP_R 2, MIN_CELLS 4, MIN_SWEEPS 2
+chain_split_pair       SPLIT_DROP 0x0600, GAP_AZ 1
+chain_merge_bridge     GAP_R 0, SPLIT_DROP 0, GAP_AZ 3
+chain_azimuth_wrap     GAP_AZ 4, MIN_SWEEPS 2
+chain_sea_edge         GAP_R 0, MIN_CELLS 3
+chain_clutter_patch    EXT_R 4, MIN_CELLS 2
+chain_long_target      EXT_AZ 16, MIN_SWEEPS 3
+chain_dense            GAP_R 3, EXT_R 32, SPLIT_DROP 0, MIN_CELLS 8
+chain_held_link        GAP_AZ 3, MIN_CELLS 2
+=====================  =====================================================
 
 Every chained run has a plot sink that is ready on 70% of cycles at random.
 ``chain_extended``, ``chain_split_pair`` and ``chain_dense`` run once more
 at 25% (``PLX_CHAIN_SINK_PCT``). Both runs are part of ``make test-plx`` on
 both simulators. The plots that each scene yields are given in the table
 below, from ``dv/model/chain_scenes.py summary``, which runs the extractor
-model on the detector model's records. The record and plot counts of every
-run in both simulators equal these figures. No plot was rejected or
-dropped in any scene.
+model with the scene's settings on the detector model's records. The
+record, plot, rejected and INCOMPLETE counts of every run with the link
+free, in both simulators, equal these figures. No plot was dropped in any
+scene.
 
-=====================  =======  =====  ===========  =========  ==========  ==========================
-Case                   Records  Plots  Multi-cell,  Most       Most        Plots with MERGED, SPLIT,
-                                       multi-sweep  cells      sweeps      TRUNCATED, INCOMPLETE
-=====================  =======  =====  ===========  =========  ==========  ==========================
-chain_extended         235      23     16           43         16          1, 15, 0, 0
-chain_split_pair       272      11     4            91         17          0, 4, 0, 3
-chain_merge_bridge     216      8      3            144        18          1, 0, 0, 3
-chain_azimuth_wrap     87       23     5            23         11          0, 3, 0, 0
-chain_sea_edge         164      25     8            34         15          0, 7, 0, 2
-chain_clutter_patch    127      9      4            43         10          0, 2, 0, 0
-chain_long_target      298      38     14           131        64          0, 6, 2, 1
-chain_dense            2,031    31     25           334        8           0, 27, 6, 11
-=====================  =======  =====  ===========  =========  ==========  ==========================
+=====================  =======  =====  ===========  =========  ======  ======  ==========================
+Case                   Records  Plots  Multi-cell,  Rejected   Most    Most    Plots with MERGED, SPLIT,
+                                       multi-sweep             cells   sweeps  TRUNCATED, INCOMPLETE
+=====================  =======  =====  ===========  =========  ======  ======  ==========================
+chain_extended         235      12     12           11         43      16      0, 12, 0, 0
+chain_split_pair       272      11     4            0          91      17      0, 4, 0, 3
+chain_merge_bridge     216      8      3            0          144     18      1, 0, 0, 3
+chain_azimuth_wrap     87       7      7            13         24      16      0, 3, 0, 0
+chain_sea_edge         164      6      6            19         34      15      0, 5, 0, 1
+chain_clutter_patch    127      6      6            5          31      10      0, 2, 3, 0
+chain_long_target      298      14     14           27         33      16      0, 5, 5, 1
+chain_dense            2,031    9      9            7          256     8       2, 0, 9, 8
+chain_held_link        657      28     28           2          192     48      0, 27, 0, 2
+=====================  =======  =====  ===========  =========  ======  ======  ==========================
 
-The chained testbench writes only CTRL to the extractor, so every scene runs
-with the reset values of GAP_R, GAP_AZ, SPLIT_DROP, EXT_R, EXT_AZ,
-MIN_CELLS and MIN_SWEEPS. Other settings are covered by the extractor's own
-cases only. OVERFLOW and MERGED summaries cannot be produced in the chain,
-because ``pk_plx`` never lowers ``s_axis_tready`` behind ``pk_cfar``, so the
-detector never drops a record. INCOMPLETE therefore reaches the chain only
-through the first sweep after reset.
+The testbench option ``+link_hold=H`` holds the link between the two blocks
+for stretches of H/2 to 3H/2 cycles, and ``+link_free=F`` sets the free
+stretches between them in the same way. The hold is ANDed into both
+``tvalid`` toward ``pk_plx`` and ``tready`` toward ``pk_cfar``, so no beat is
+lost or duplicated. A hold never starts while a beat that ``pk_plx`` has seen
+is still waiting, so ``tvalid`` is never withdrawn. The link is released for
+good when the detector's input ends, so the last summaries always reach
+``pk_plx`` and no sweep has to stall before the final flush. ``pk_cfar``
+then drops detection records with OVERFLOW and merges summaries with MERGED,
+and ``pk_plx`` marks INCOMPLETE every plot that an incomplete sweep extends.
+The extractor model is fed the beats that ``pk_plx`` accepted, as in every
+other chained run. A held case must be written for a report sink that is not
+always ready, so that the detector's drop counts and flags are not checked
+against the detector model, and the testbench refuses the option otherwise.
+
+Every chained run, held or not, also checks that each record of the
+detector case either reached ``pk_plx`` or is counted by ``pk_cfar`` in
+CNT_RPT_DROP or CNT_SUM_LOST, and that the lost counts of the summaries on
+the link add up to CNT_SUM_LOST. With the link free both counters must
+read 0, and ``s_axis_tready`` of ``pk_plx`` must never fall in any run.
+
+``make test-plx`` runs ``chain_held_link`` with the link held
+(``PLX_CHAIN_HOLD_CASES``, stretches of about 6,000 cycles held and 3,000
+free, from ``PLX_CHAIN_HOLD`` and ``PLX_CHAIN_FREE``) on both simulators,
+besides its run with the link free. The run gives the figures in the table
+below, the same in both simulators on seed 1, and all match the model.
+
+=====================  =====  ==========  =========  =========  =========  =========  =====  ========  ==========
+Case                   Holds  Records in  Detection  Summaries  Summaries  Lost       Plots  Rejected  INCOMPLETE
+                                          records    with       with       summaries                   plots
+                                          dropped    OVERFLOW   MERGED
+=====================  =====  ==========  =========  =========  =========  =========  =====  ========  ==========
+chain_held_link, held  7      364 of 657  285        17         4          8          23     0         13
+=====================  =====  ==========  =========  =========  =========  =========  =====  ========  ==========
+
+The chained runs with the link held are not part of ``make coverage-plx``,
+which runs every chained case with the link free.
