@@ -514,9 +514,10 @@ picked record. In the same way ``a_cut_level`` and ``a_cut_exact`` of
 ------------------
 
 ``make formal-plx`` checks the association unit ``pk_plx_asc`` at
-PLOT_MAX = 8 (16 ids) in four tasks, two at a time, and ``make formal``
-runs the same tasks. The harness drives the run stream as the sequencer and
-the run builder may. START is offered only between passes and flushes, runs
+PLOT_MAX = 8 (16 ids), and its id pool and list reader alone, in eight
+tasks, two at a time, and ``make formal`` runs the same tasks. The harness
+of the whole unit drives the run stream as the sequencer and the run
+builder may. START is offered only between passes and flushes, runs
 rise in range, stay inside the live boundaries and come only once the
 boundary head is loaded, a flush starts only while nothing runs, and an item
 that is not taken is held. The report unit is replaced by assumptions that
@@ -526,57 +527,143 @@ pushed, and every request holds until it is taken. The store's read data are
 cut, so the pass may read any store contents. The cell proof ties the N
 field alone to a shadow of the store writes.
 
-None of these proofs is unbounded. PDR and k-induction on the id proof and
-PDR on the list proof did not finish within 300 seconds, and no helper
-invariants over the pass pipeline have been written, so each property is
-checked from reset for 20 cycles. The cover task shows that a pass leaving
-plots open ends by cycle 14, a close is pushed by cycle 18 and a second pass
-ends by cycle 27. A depth of 20 therefore covers one whole pass with its
-closes and the start of the next, but not a second pass over a list that the
-first one wrote. ``pk_plx_run`` is not part of the cell proof.
+The id pool ``pk_plx_asc_ids`` and the list reader ``pk_plx_asc_rdq`` are
+also proved alone, each for every depth, with the helper invariants that
+induction needs. The two proofs of the whole unit stay bounded, because no
+helper invariants over the pass pipeline (``pk_plx_asc_pass`` and
+``pk_plx_asc_end``) have been written. The ids and lists properties of the
+whole unit therefore hold for every depth only in the id pool and the list
+reader, and up to the bound elsewhere.
 
-The tasks, their kind and the times measured with ``make formal-plx`` on a
-shared machine are given in the table below. Every task passed.
+The pool proof runs at PLOT_MAX = 4 (8 ids, with the pool of eight slots and
+an 8-word spill RAM), because its induction step did not finish within 300
+seconds at PLOT_MAX = 8. It keeps a free flag for every id, set at reset and
+by a free or a return, and cleared by an allocation. Every free id must be
+held in exactly one place among the pool slots below the count, the spill
+RAM words between the pointers, the RAM word read in flight and the ids not
+yet counted out after reset, and an id that is not free must be in none of
+them. Its helper invariants bound the reset count, keep the RAM unread until
+the count ends, and hold the pool at five ids or fewer whenever a return is
+accepted or a RAM read is in flight. The proof assumes at its ports that a
+freed or returned id is not free, that a free and a return in one cycle name
+two ids, and that a return is held until it is taken. The bounded proof of
+the whole unit asserts the first two (``a_merge_open``, ``a_close_open`` and
+``a_one_free``), and the others follow from its assumptions on the report
+unit, which returns only a closed id and holds a return until it is taken.
+The composition is therefore sound, but up to the bound of the whole-unit
+proof only.
 
-=================  ===================  =====================================  ========
-Task               Kind                 Properties                             Time (s)
-=================  ===================  =====================================  ========
-plx-ids            bounded, depth 20    a_free_place, a_open_place,            24
-                                        a_alloc_free, a_close_open,
-                                        a_merge_open, a_one_free,
-                                        a_alloc_avail, a_pool_bound,
-                                        a_spill_bound, a_open_owned,
-                                        a_open_bound
-plx-lists          bounded, depth 20    a_list_wr_interval, a_list_wr_order,   11
-                                        a_list_wr_bnd, a_list_interval,
-                                        a_list_order, a_bq_order
-plx-cells          bounded, depth 20    a_cells                                14
-plx-cover          cover, depth 40      c_pass, c_close, c_second_pass         15
-=================  ===================  =====================================  ========
+The reader proof runs at PLOT_MAX = 8 with one list bank behind the reader.
+The bank is written only while no read runs, and at each start its first
+``count`` words hold ascending disjoint intervals, which is the order that
+``a_list_wr_order`` asserts for the pass. The proof shows that the reader
+hands out words 0 to ``count`` - 1 in order, each once, that it reports the
+end exactly when all have been taken, and hence that the old list is read
+in ascending lo with disjoint intervals. Its helper invariants tie the read
+pointer, the two held words and the word in flight to the bank contents.
 
-The id proof keeps an owner for every id (free, open or closed) that
-follows allocations, closes, drops, merges and returns. A free id must be
-held in exactly one place among the pool, the spill RAM between its
-pointers, the RAM read in flight and the ids not yet counted out after
-reset, and an id that is not free must be in none of them. Between passes every open
-id must sit in exactly one entry of the current list bank. Within a pass the
-pipeline is treated as one place, so the proof checks there only that an
-allocation takes a free id and that a close, a drop or a merge gives up an
-open one. Closed ids stay with the report unit, whose close queue and lanes
-are outside the proof.
+The id proof of the whole unit is bounded at depth 23 and the list proof at
+depth 22. Each further cycle takes one and a half to four times as long, so
+these depths keep both well inside the time-out when all proofs run side by
+side. The cover task of the whole unit reaches a pass
+that leaves plots open at cycle 14, a close at cycle 18, the first entry of
+a second pass read from the list that the first pass wrote at cycle 18, a
+full list of PLOT_MAX entries at cycle 20, an id reused after its close at
+cycle 26 and the end of a second pass at cycle 27. The bounds therefore
+cover one whole pass with its closes and the start of a second pass over the
+written list, but not the end of that pass or the reuse of a closed id.
+``pk_plx_run`` is not part of the cell proof.
 
-The list proof checks the new list as it is written (lo not above hi, lo
-above the previous entry's hi, a kept boundary not below its plot's hi), the
-old list as it is read, and rising boundary positions within each bank. The
-cell proof checks that between passes the cells taken in runs equal the
-cells of the open plots plus those of the plots pushed to the close queue,
-of closes dropped at a full queue and of runs lost at PLOT_MAX.
+K-induction of the whole id proof at length 4 (Bitwuzla) was tried with the
+pool invariants in place. It no longer fails on ``a_free_place``, but fails
+on ``a_close_open``, ``a_merge_open``, ``a_open_owned`` and
+``a_open_place`` from states that cannot be reached: a pass and a flush
+running at once, a list count of 15 at PLOT_MAX = 8, and a close from the
+pass pipeline during a flush walk. The id proof therefore also asserts that
+a pass and a flush never run at once (``a_pass_flush``), that the bank
+counts stay within PLOT_MAX (``a_bank_counts``), that the pass selection is
+active only inside a pass (``a_pass_active``) and that the pipeline is empty
+outside a pass (``a_pipe_empty``). These hold in the bounded run, but are
+not inductive alone. Induction then fails first on ``a_bank_counts`` and
+``a_pipe_empty`` themselves, from states in which a stage of A4 holds every
+event kind at once and more list writes are queued than open ids exist.
+Induction needs the legal stage contents, the position of the END item in
+the pipeline, and the place of every open id inside a pass (the reader's
+held words, the stages A1 to A4, the accumulator, the held list entry and
+the words of the new bank), and those invariants have not been written.
+
+The tasks, their kind and size, and the times measured with
+``make formal-plx`` on a shared machine (1 minute 29 seconds in all) are
+given in the table below. Every task passed.
+
+=================  ======================  ============  ====================================  ========
+Task               Kind                    Size          Properties                            Time (s)
+=================  ======================  ============  ====================================  ========
+plx-ids-prove      k-induction, length 1   PLOT_MAX = 4  a_free_place, a_alloc_free,           7
+                                                         a_pool_bound, a_spill_bound,
+                                                         a_ids_ret_ready, a_ids_count,
+                                                         a_ids_counting, a_ids_inflight
+plx-ids            bounded, depth 23       PLOT_MAX = 8  a_free_place, a_open_place,           60
+                                                         a_alloc_free, a_close_open,
+                                                         a_merge_open, a_one_free,
+                                                         a_alloc_avail, a_pool_bound,
+                                                         a_spill_bound, a_open_owned,
+                                                         a_open_bound, a_ids_ret_ready,
+                                                         a_ids_count, a_ids_counting,
+                                                         a_ids_inflight, a_pass_flush,
+                                                         a_bank_counts, a_pass_active,
+                                                         a_pipe_empty
+plx-lists-prove    k-induction, length 3   PLOT_MAX = 8  a_list_interval, a_list_order,        7
+                                                         a_rdq_word, a_rdq_done, a_rdq_end,
+                                                         a_rdq_ptr, a_rdq_popped,
+                                                         a_rdq_held, a_rdq_taken,
+                                                         a_rdq_sorted, a_rdq_next,
+                                                         a_rdq_inflight, a_rdq_last
+plx-lists          bounded, depth 22       PLOT_MAX = 8  a_list_wr_interval, a_list_wr_order,  34
+                                                         a_list_wr_bnd, a_list_interval,
+                                                         a_list_order, a_bq_order
+plx-cells          bounded, depth 20       PLOT_MAX = 8  a_cells                               14
+plx-ids-cover      cover, depth 30         PLOT_MAX = 4  c_ids_spill, c_ids_refill,            2
+                                                         c_ids_reuse
+plx-lists-cover    cover, depth 24         PLOT_MAX = 8  c_rdq_full, c_rdq_second              1
+plx-cover          cover, depth 40         PLOT_MAX = 8  c_pass, c_close, c_second_pass,       26
+                                                         c_list_second, c_list_full,
+                                                         c_id_reuse
+=================  ======================  ============  ====================================  ========
+
+The pool cover shows a spill, a refill from the RAM after the reset count
+and an id allocated a second time. The reader cover shows a whole bank of
+PLOT_MAX words read out, and a pop in a second read of a bank that was
+rewritten after the first.
+
+The id proof of the whole unit keeps an owner for every id (free, open or
+closed) that follows allocations, closes, drops, merges and returns. A free
+id must be held in exactly one place among the pool, the spill RAM between
+its pointers, the RAM read in flight and the ids not yet counted out after
+reset, and an id that is not free must be in none of them. Between passes
+every open id must sit in exactly one entry of the current list bank. Within
+a pass the pipeline is treated as one place, so the proof checks there only
+that an allocation takes a free id and that a close, a drop or a merge gives
+up an open one. Closed ids stay with the report unit, whose close queue and
+lanes are outside the proof.
+
+The list proof of the whole unit checks the new list as it is written (lo
+not above hi, lo above the previous entry's hi, a kept boundary not below
+its plot's hi), the old list as it is read, and rising boundary positions
+within each bank. The cell proof checks that between passes the cells taken
+in runs equal the cells of the open plots plus those of the plots pushed to
+the close queue, of closes dropped at a full queue and of runs lost at
+PLOT_MAX.
 
 Every property is also a concurrent assertion of the same name in the bound
 checker ``pk_plx_asc_chk``, which is bound in the unit testbench of
-``pk_plx_asc`` and in the top-level testbench. The checker counts places by indexing with the id held
-in each place, which is cheaper in simulation than the harness's comparison
-of every id with every place.
+``pk_plx_asc`` and in the top-level testbench. The covers ``c_list_second``,
+``c_list_full``, ``c_id_reuse``, ``c_ids_spill``, ``c_ids_refill``,
+``c_ids_reuse`` and ``c_rdq_full`` are also cover properties there. The
+checker counts places by indexing with the id held in each
+place, which is cheaper in simulation than the harness's comparison of
+every id with every place. The reader properties are checked there against
+the current list bank, and the pool properties against the unit's own pool.
 
 9 Plot extractor
 ================
@@ -755,12 +842,12 @@ plx_random_errors      256       Malformed records, level, range and sequence
                                  inside a sweep until it stalls
 plx_random_stall       8         A sink ready percentage of 10 to 95 and one full
                                  stall over 8 to 20 sweeps that fills the close
-                                 queue
+                                 queue, with rejected plots behind the held ones
 =====================  ========  ===================================================
 
-The stall theme keeps MIN_CELLS and MIN_SWEEPS at 1, because the
-specification does not say whether the report path discards a rejected plot
-while it holds two plots for a stalled sink. ``make plx-soak`` runs every
+The stall theme draws MIN_CELLS and MIN_SWEEPS like the other themes. Its
+seeds kept before that draw (``plx_random_stall_s22``, ``_s32``, ``_s36`` and
+``_s39``) still run with both at 1, as they failed. ``make plx-soak`` runs every
 theme on further seeds (``PLX_SOAK_SEEDS``, 20 by default, from
 ``PLX_SOAK_FIRST``) in both simulators and lists each failing theme and
 seed. It is not part of ``make check`` and is run before a release. A seed
@@ -768,3 +855,129 @@ that fails there is kept as a case named after its theme and seed (for
 example ``plx_random_errors_s8``), which ``make test-plx`` runs with the
 named cases. The kept seeds stay out of ``make coverage-plx``, where any
 failing run fails the target, until they pass.
+
+9.7 Requests in one cycle
+-------------------------
+
+The rows of the concurrent request table of the Plot Extractor Interface
+Specification, Section 7, are covered in the cycle where the two requests
+meet. A case places a write against a sweep start from the start lag of
+Section 3.2 of that specification, and the testbench counts the
+configuration writes that fall one cycle before, in and one cycle after a
+start, and the ENABLE writes in a start cycle, against the counts in the
+case's params.txt, in both simulators.
+
+The probe ``pk_plx_start_probe``, bound to ``pk_plx_in_seq``, gives the
+testbench the start strobe, the pass end, the flush start and end, and the
+configuration in force. The testbench keeps a shadow of every register write
+seen at the port and asserts the properties below.
+
+* ``a_start_config``: the configuration and ENABLE taken at a start equal the
+  shadow before the write of the start cycle.
+* ``a_flush_first``: no sweep starts after a FLUSH write until a flush
+  starts, nor in the cycle of the write when a pass ends in it.
+* ``a_irq_clear_event``: FLUSH_DONE is still set after a clear written in the
+  cycle a flush ends.
+
+=============================  ======================  ===========================
+Cover point                    Run                     Event
+=============================  ======================  ===========================
+c_plx_start_cfg_write          plx_start_write         Configuration write in the
+                                                       start cycle
+c_plx_start_enable_write       plx_start_enable        ENABLE write in the start
+                                                       cycle
+c_plx_flush_end_write          plx_same_cycle          FLUSH written as a flush
+                                                       ends
+c_plx_stall_beat               plx_stall_beat          Beat accepted as the open
+                                                       sweep would stall, flush due
+c_plx_flush_before_start       plx_flush_waiting       Flush started with a sweep
+                                                       waiting
+c_plx_flush_disabled           plx_start_enable        FLUSH run with ENABLE and
+                                                       STATUS.ENABLED clear
+c_plx_enable_reset_midsweep    plx_enable_midsweep     ENABLE set again inside an
+                                                       enabled sweep
+c_plx_irq_clear_event          plx_irq_clear_flush     FLUSH_DONE cleared as a
+                                                       flush ends
+=============================  ======================  ===========================
+
+The case that drives each row of the concurrent request table is given in
+the table below.
+
+==================================================  =====================  =================================
+Requests in one cycle                               Case                   Check
+==================================================  =====================  =================================
+Configuration write and a sweep start               plx_start_write        Plots, ``a_start_config``
+ENABLE write and a sweep start                      plx_start_enable       Plots, ``a_start_config``
+FLUSH write and the end of a pass                   plx_flush_pass_end     ``a_flush_first``
+FLUSH write and the end of a flush                  plx_same_cycle         Plots, FLUSH and FLUSH_DONE
+A beat accepted and the stall of the open sweep     plx_stall_beat         Plots and counters
+A waiting flush and a waiting sweep start           plx_flush_waiting      Plots, ``a_flush_first``
+FLUSH while ENABLE is clear                         plx_start_enable       FLUSH_DONE and counters
+ENABLE cleared and set again before the pass ends   plx_enable_midsweep    Plots and counters
+Counter read and its increment                      none                   none
+IRQ_STATUS clear and a new event on that bit        plx_irq_clear_flush    ``a_irq_clear_event``
+A close and the report path freeing a queue entry   none                   none
+A drop and the next queued close                    plx_close_queue_full   Lost count in the plot records
+==================================================  =====================  =================================
+
+In ``plx_start_write`` each of GAP_R, SPLIT_DROP, MIN_CELLS, EXT_AZ and
+GAP_AZ is written once at each of the three offsets, and a model test
+checks that taking any of these writes on the other side of its start
+changes the plots or the counters.
+
+``plx_flush_pass_end`` writes FLUSH once per sweep, each time one cycle
+later, from 8 to 55 cycles after the summary of the sweep is accepted, so
+that one write meets the end of its pass. It fails while the RTL starts the
+waiting sweep in the cycle the pass ends (see dv/plx/known_failures.txt).
+Its records are the same in either order, so only the assertion sees the
+fault. Until it passes, it runs in ``make test-plx`` alone, with the kept
+seeds, so its cover point ``c_plx_flush_pass_end`` is bound but not counted
+by ``make coverage-plx``. ``a_flush_first`` holds in every other run of
+``make test-plx`` on ``tb_plx``. The chained runs on ``tb_chain`` do not
+carry these assertions.
+
+``plx_irq_clear_flush`` follows each of three flushes with a train of
+FLUSH_DONE clears, the trains one cycle apart, so that one clear meets the
+end of a flush. The last clears come after the flush, so the final
+IRQ_STATUS read does not show the race, and only the assertion does.
+
+Two rows are not driven. The specification does not give the cycle in which
+a counter is incremented or a close queue entry is freed, relative to the
+port, so the model cannot place the read or the close in that cycle. The
+cover point ``c_plx_close_at_free`` is bound for the last of them and is not
+reached by any case.
+
+9.8 Report path, capacity and input timing
+------------------------------------------
+
+Three named cases check rules of the Plot Extractor Interface Specification
+that the random scenes reach only by chance. They are given in the table
+below and run in ``make test-plx`` on both simulators.
+
+=========================  ===============================  ===============================
+Case                       Stimulus                         Expected
+=========================  ===============================  ===============================
+plx_spec_rejected_held     PLOT_MAX 8, MIN_CELLS 2, sink    The first rejected plot is
+                           stalled. One close per sweep:    discarded at once. The second
+                           a reported plot, a rejected      keeps a queue entry, so 7
+                           one, a reported one, a           reported plots are queued, 2
+                           rejected one and 10 reported     are dropped, and the first
+                           ones, then the sink released     plot after the release carries
+                                                            a lost count of 2 (Section 5.1)
+plx_spec_merge_room        PLOT_MAX 8 open, two of them     The plot below is lost to
+                           merged by one run in the next    PLOT_FULL and the plot above
+                           sweep, with a new target below   starts in the room of the
+                           the pair and one above it        merge (Section 4.7)
+plx_spec_input_full        PLOT_MAX 256. A pass that ages   ``s_axis_tready`` falls after
+                           250 plots and a flush, while     132 records of the waiting
+                           the next sweep's 200 records     sweep and one beat more, and
+                           are offered back to back         no record is lost (Section
+                                                            3.5)
+=========================  ===============================  ===============================
+
+No target checks the pass bound of Section 4.4, because the testbench does
+not see the runs or the sweep start. It was measured on 1,918 passes: every
+named and random case, the two chained cases of ``make perf-plx``, and
+scenes built to slow the pass (runs that each merge two plots, records
+waiting in the FIFO, plots separated by live boundaries). Every pass ended
+at least 19 cycles within the bound, and none used more than 65% of it.

@@ -36,14 +36,16 @@ PLX_RANDOM_CASES ?= plx_sticky_cut plx_merge_late
 PLX_SINK_CASES   ?= plx_extended_targets plx_split_pair plx_overflow_merged
 PLX_SINK_PCT     ?= 60
 PLX_CHAIN_CASES  ?= smoke_ca ca_family
-# The random themes run in PLX_CASES. Seeds kept from soak runs run in
-# test-plx alone, because coverage-plx fails on any failing run.
+# The random themes run in PLX_CASES. Seeds kept from soak runs and named
+# cases that fail run in test-plx alone, because coverage-plx fails on any
+# failing run.
 PLX_RAND_THEMES  ?= $(shell $(PYTHON) $(PLX_GEN) themes)
 PLX_KEPT_CASES   ?= $(shell $(PYTHON) $(PLX_GEN) kept)
 
 PLX_SOURCES := $(wildcard $(PLX_TB_DIR)/*.sv $(PLX_TB_DIR)/*.f dv/plx/checkers/*.sv \
                rtl/plx/*.v rtl/plx/*/*.v rtl/common/*.v rtl/include/*.vh) $(wildcard $(PLX_RTL_F))
-PLX_CHAIN_SOURCES := $(PLX_SOURCES) $(wildcard rtl/*.v rtl/*/*.v dv/checkers/*.sv) $(CFAR_RTL_F)
+PLX_CHAIN_SOURCES := $(PLX_SOURCES) $(wildcard rtl/*.v rtl/*/*.v dv/checkers/*.sv) $(CFAR_RTL_F) \
+                     dv/tb/tb_pkg.sv dv/tb/tb_cfar_dut.svh dv/tb/tb_cfar_host.svh
 PLX_MODEL   := $(wildcard dv/model/*.py dv/model/plxmodel/*.py dv/model/pkmodel/*.py)
 
 .PHONY: test-plx test-plx-build test-plx-case plx-one plx-cases plx-build plx-soak
