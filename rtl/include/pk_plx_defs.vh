@@ -237,9 +237,12 @@ localparam PLX_LE_BPOS_LSB        = PLX_LE_BKIND + 1;
 localparam PLX_LE_W               = PLX_LE_BPOS_LSB + PLX_RNG_W;
 localparam PLX_BQ_W               = PLX_RNG_W + 1;                 // kind above position
 
-// Records pk_cfar can send while the input is held for a list walk and a
-// flush, rounded up to a power of two.
-localparam PLX_IN_NEED            = PLX_CFAR_BURST + (2 * PLOT_MAX + PLX_PASS_LAT) / 8 + 1;
+// Input hold at a pass end and a flush. A plot with a live boundary above
+// it takes two cycles of the walk and one of the flush.
+localparam PLX_IN_HOLD            = 3 * PLOT_MAX + PLX_PASS_LAT;
+
+// Records pk_cfar can send during that hold, rounded up to a power of two
+localparam PLX_IN_NEED            = PLX_CFAR_BURST + PLX_IN_HOLD / 8 + 1;
 localparam PLX_IN_DEPTH           = 1 << $clog2(PLX_IN_NEED);
 
 /* verilator lint_on UNUSEDPARAM */

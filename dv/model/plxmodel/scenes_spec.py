@@ -2,10 +2,12 @@
 # scenes_spec.py : scenes for the report path hold and merge room
 # =============================================================================
 from . import regs
+from .casefile import RaceAnchor
 from .model import REPORT_HELD
 from .records import StreamBuilder
-from .scenes import (DRAIN_GAP, PlxScene, empties, lead_in, pace, queue_sweeps,
-                     settings, spots)
+from .scene import q610
+from .scenes import (BASE, DRAIN_GAP, PlxScene, empties, lead_in, level, pace,
+                     queue_sweeps, settings, spots)
 
 # -----------------------------------------------------------------------------
 # Seeds
@@ -14,6 +16,7 @@ SEEDS = {
     "plx_spec_rejected_held": 7301,
     "plx_spec_merge_room":    7302,
     "plx_spec_input_full":    7303,
+    "plx_spec_walk_hold":     7304,
 }
 
 
@@ -99,6 +102,51 @@ def plx_spec_input_full(seed=SEEDS["plx_spec_input_full"], plot_max=256, opened=
     return PlxScene("plx_spec_input_full", seed, build.records, settings(GAP_AZ=2),
                     events=events, plot_max=plot_max,
                     params={"tready_may_fall": 1})
+
+
+# -----------------------------------------------------------------------------
+# Input hold over a list of split plots
+# -----------------------------------------------------------------------------
+CFAR_BURST = 20
+CFAR_SLOT = 8
+
+
+def plx_spec_walk_hold(seed=SEEDS["plx_spec_walk_hold"], plot_max=128, burst=120):
+    """A pk_cfar-like burst behind a pass and a flush over PLOT_MAX split plots.
+
+    One run with a valley every 4 cells opens PLOT_MAX plots with a live
+    boundary between each pair, so the walk of the empty sweep after it
+    takes two cycles a plot. A FLUSH written during that pass follows it.
+    The next sweep's records arrive as pk_cfar sends them, 20 back to back
+    and then one every 8 cycles, and s_axis_tready must stay high.
+    """
+    build = StreamBuilder(seq=400, azimuth=0x1B00, cells=4096)
+    lead_in(build)
+    profile = (3.0, 6.0, 6.0, 3.0)
+    split = [(100 + k, level(profile[k % 4]), BASE) for k in range(4 * plot_max)]
+    build.sweep(split).advance(16)
+    held = len(build.records)
+    build.sweep([]).advance(16)
+    pace(build.records[:held], slot=CFAR_SLOT)
+    summary = build.records[held].cycle = build.records[held - 1].cycle + 4000
+
+    following = len(build.records)
+    build.sweep(spots(range(100, 100 + 4 * burst, 4))).advance(16)
+    burst_start = summary + 3
+    for k, record in enumerate(build.records[following:]):
+        if k >= CFAR_BURST:
+            record.cycle = burst_start + 3 * (CFAR_BURST - 1) + CFAR_SLOT * (k - CFAR_BURST + 1)
+    drained = len(build.records)
+    empties(build, 4, 16)
+    build.records[drained].cycle = build.records[drained - 1].cycle + CFAR_SLOT * 4 * plot_max
+
+    # The write falls inside the burst but during the pass, where the model
+    # places it, before the sweep that the burst opens.
+    flush = RaceAnchor("c%d" % (summary + 20))
+    events = [(following, flush, "CTRL", regs.CTRL_ENABLE | regs.CTRL_FLUSH)]
+    return PlxScene("plx_spec_walk_hold", seed, build.records,
+                    settings(GAP_R=1, GAP_AZ=2, SPLIT_DROP=q610(2.0)),
+                    events=events, plot_max=plot_max)
 
 
 SCENES = {name: globals()[name] for name in SEEDS}

@@ -84,3 +84,65 @@ bind pk_plx pk_plx_flush_start_chk u_flush_start_chk (
     .wr_flush(u_csr.wr_flush),
     .go_start(u_in.u_seq.go_start)
 );
+
+// =============================================================================
+// Input hold at a pass end
+// =============================================================================
+// The input FIFO is sized for HOLD cycles from the END of a sweep to the next
+// start, covering the rest of the pass and one flush. A second flush in the
+// same hold is requested by software and ends the check.
+module pk_plx_hold_chk #(
+    parameter int HOLD = 800
+) (
+    input logic       clk,
+    input logic       rst_n,
+    input logic [1:0] sq_state_q,
+    input logic       flush_due,
+    input logic       in_flush
+);
+
+  localparam logic [1:0] SQ_IDLE = 2'd0;
+  localparam logic [1:0] SQ_SWEEP = 2'd1;
+  localparam logic [1:0] SQ_PASS = 2'd2;
+
+  int   hold_cycles;
+  int   hold_flushes;
+  logic holding;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      holding      <= 1'b0;
+      hold_cycles  <= 0;
+      hold_flushes <= 0;
+    end else if (sq_state_q == SQ_SWEEP) begin
+      holding      <= 1'b0;
+      hold_cycles  <= 0;
+      hold_flushes <= 0;
+    end else if (sq_state_q == SQ_PASS && !holding) begin
+      holding     <= 1'b1;
+      hold_cycles <= 1;
+    end else if (holding) begin
+      if (sq_state_q == SQ_IDLE && !flush_due) begin
+        holding <= 1'b0;
+      end
+      hold_cycles <= hold_cycles + 1;
+      if (in_flush) hold_flushes <= hold_flushes + 1;
+    end
+  end
+
+  a_input_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      holding && hold_flushes <= 1 |-> hold_cycles <= HOLD)
+  else $error("input held for %0d cycles at a pass end, over %0d", hold_cycles, HOLD);
+
+endmodule
+
+bind pk_plx_in_seq pk_plx_hold_chk #(
+    .HOLD(PLX_IN_HOLD)
+) u_hold_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .sq_state_q(sq_state_q),
+    .flush_due (flush_due),
+    .in_flush  (in_flush)
+);
