@@ -135,19 +135,21 @@ and after that one record per 8 cycles.
 The run builder takes one detection per cycle and pops one boundary per
 cycle when the head boundary lies below the detection. After START it waits
 for the new boundary head, which takes two cycles and is counted in
-PLX_PASS_LAT. The pass takes one stream item per cycle. A plot and its
-boundary form one item when no run lies between them, and so do a run and
-its new cut. Store accesses of the pass add one cycle for each plot that
-joins a component with a run and one for each store write, and these are
-paced by the runs.
+PLX_PASS_LAT. The pass takes one stream item per cycle. A plot and the
+live boundary above it are two items, taken in consecutive cycles, because
+the boundary ends the plot's component and the finish stages close one
+component per cycle. A run and its new cut form one item. Store accesses of
+the pass add one cycle for each plot that joins a component with a run and
+one for each store write, and these are paced by the runs.
 
 The input is held while a pass ends and a flush runs. After the last record
-of a sweep, the pass walks the rest of the old list in at most PLOT_MAX
-cycles, and a flush walks the new list in at most PLOT_MAX more, within
+of a sweep, the pass walks the rest of the old list in at most 2 PLOT_MAX
+cycles, two for every plot with a live boundary above it, and a flush walks
+the new list in one cycle per plot, at most PLOT_MAX more, within
 PLX_PASS_LAT cycles of pipeline. A hold therefore lasts at most
-2 PLOT_MAX + PLX_PASS_LAT cycles (544 at PLOT_MAX = 256), in which
-``pk_cfar`` can send at most 20 + 544 / 8 + 1 = 89 records. PLX_IN_DEPTH is
-that figure rounded up to a power of two. Per sweep the work is bounded by
+PLX_IN_HOLD = 3 PLOT_MAX + PLX_PASS_LAT cycles (800 at PLOT_MAX = 256), in
+which ``pk_cfar`` can send at most 20 + 800 / 8 + 1 = 121 records.
+PLX_IN_DEPTH is that figure rounded up to a power of two. Per sweep the work is bounded by
 the sweep's length as well, because open plots hold disjoint intervals, so
 the FIFO drains within every sweep of ``pk_cfar`` from 64 to 4,096 cells.
 
@@ -205,7 +207,8 @@ Port                   Width  Dir   Description
 =====================  =====  ====  =========================================
 s_axis_*               --     --    Input stream of the top
 csr_enable             1      in    CTRL.ENABLE
-csr_flush_req          1      in    CTRL.FLUSH pending
+csr_flush_req          1      in    CTRL.FLUSH pending, high from the
+                                    access cycle of the write
 csr_gap_r              2      in    Configuration, sampled at START
 csr_gap_az             4      in
 csr_split_drop         16     in
@@ -422,9 +425,13 @@ STATUS.FLUSHING is high while FLUSH is pending, while ENABLE is clear and
 ``in_enabled`` is set with ``in_sweep`` low, in the ``in_flush`` cycle and
 from then until ``asc_flush_done``. A flush due from a cleared ENABLE
 therefore shows in the cycle in which SWEEP falls at the end of the pass,
-and STATUS never reads idle before that flush runs. FLUSH pending
-clears on ``asc_flush_done`` unless FLUSH is written with 1 in the same
-cycle, which leaves it set for a second flush. The event pulses of the other
+and STATUS never reads idle before that flush runs. FLUSH pending is set
+at the end of the setup cycle of a legal FLUSH write, so it already holds
+back a sweep start in the access cycle from a flop, and no read can see it
+early. A write whose setup cycle fell in reset sets it at the end of its
+access cycle, when no record can yet be waiting. FLUSH pending clears on
+``asc_flush_done`` unless a FLUSH write is in its setup or access cycle,
+which leaves it set for a second flush. The event pulses of the other
 units increment the counters and set IRQ_STATUS bits, and ``irq`` is
 registered. ``pready`` is the synchronized reset itself, and
 ``s_axis_tready`` of ``pk_plx_in`` is gated by it, so both rise in the first
@@ -438,7 +445,8 @@ Port                   Width  Dir   Description
 =====================  =====  ====  =========================================
 APB4 signals           --     --    As the top, ``pready`` low in reset
 csr_enable             1      out   CTRL.ENABLE
-csr_flush_req          1      out   FLUSH pending
+csr_flush_req          1      out   FLUSH pending, high from the access
+                                    cycle of the write
 csr_gap_r .. csr_*     --     out   Configuration registers (4.2)
 in_enabled, in_sweep,  1      in    STATUS bits
 in_discard
@@ -469,7 +477,9 @@ equals the ids owned by open plots, open and closed plots each own at most
 PLOT_MAX ids, and an allocation finds fewer than PLOT_MAX open. STATUS is
 checked to read SWEEP while a record of a startable sweep waits in the
 input and until the pass ends, and FLUSHING while a flush is due. The open
-count holds while the association unit is idle.
+count holds while the association unit is idle. No sweep starts in the
+access cycle of a FLUSH write, and the input is held at a pass end, with at
+most one flush, for at most PLX_IN_HOLD cycles.
 
 6 Open points
 =============

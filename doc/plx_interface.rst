@@ -186,8 +186,8 @@ stall.
 PLOT_MAX    PLX_IN_DEPTH
 ==========  ============
 8, 16       32
-32 .. 128   64
-256         128
+32, 64      64
+128, 256    128
 512         256
 1,024       512
 2,048       1,024
