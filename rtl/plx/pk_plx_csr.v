@@ -215,13 +215,7 @@ module pk_plx_csr #(
   // Every flush end clears the pending request, and a FLUSH write in that
   // same cycle is a new request that runs a second flush.
   wire wr_flush = wr_ctrl && pwdata[PLX_CTRL_FLUSH];
-  reg csr_flush_run;
-
-  // A legal FLUSH write raises the request from its setup cycle, so that a
-  // sweep waiting to start in the access cycle is already held back from a
-  // flop. No read can sample CTRL or STATUS in that access cycle.
-  wire wr_flush_setup = apb_capture && pwrite && (paddr == PLX_REG_CTRL) &&
-      pwdata[PLX_CTRL_FLUSH] && !apb_err;
+  reg  csr_flush_run;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -232,8 +226,8 @@ module pk_plx_csr #(
         csr_enable <= pwdata[PLX_CTRL_ENABLE];
       end
       if (asc_flush_done) begin
-        csr_flush_req <= wr_flush || wr_flush_setup;
-      end else if (wr_flush || wr_flush_setup) begin
+        csr_flush_req <= wr_flush;
+      end else if (wr_flush) begin
         csr_flush_req <= 1'b1;
       end
     end

@@ -143,12 +143,11 @@ module pk_plx_in_seq #(
   // ---------------------------------------------------------------------------
   wire idle = (sq_state_q == SQ_IDLE);
   wire in_progress = (sq_state_q == SQ_SWEEP);
-  wire pass_ending = (sq_state_q == SQ_PASS) && asc_pass_done;
   wire go_flush = idle && flush_due;
 
-  // A waiting sweep starts in the cycle the previous pass ends, so that
-  // STATUS.SWEEP stays high while records of started sweeps are queued.
-  wire go_start = (idle || pass_ending) && !flush_due && hd_valid && out_free;
+  // A waiting sweep starts in the cycle after the pass ends, so that a FLUSH
+  // or ENABLE write in the last cycle of the pass is seen before it.
+  wire go_start = idle && !flush_due && hd_valid && out_free;
 
   // The head ends the sweep in progress before its own part is taken
   wire head_ends_prev = hd_valid && hd_end_prev && !sq_prev_done_q;
@@ -189,9 +188,7 @@ module pk_plx_in_seq #(
         end
       end
       SQ_PASS: begin
-        if (go_start) begin
-          sq_state_nx = SQ_SWEEP;
-        end else if (asc_pass_done) begin
+        if (asc_pass_done) begin
           sq_state_nx = SQ_IDLE;
         end
       end

@@ -15,7 +15,6 @@ module pk_plx_csr_chk (
     input logic        pslverr,
     input logic        apb_wr,
     input logic        wr_flush,
-    input logic        wr_flush_setup,
     input logic        csr_enable,
     input logic        csr_flush_req,
     input logic [ 7:0] csr_ext_r,
@@ -82,7 +81,7 @@ module pk_plx_csr_chk (
   else $error("FLUSH cleared before its flush ended");
 
   a_flush_cleared :
-  assert property (asc_flush_done && !wr_flush && !wr_flush_setup |=> !csr_flush_req)
+  assert property (asc_flush_done && !wr_flush |=> !csr_flush_req)
   else $error("FLUSH still pending after its flush ended");
 
   a_flush_rerequest :

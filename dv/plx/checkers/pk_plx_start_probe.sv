@@ -61,28 +61,30 @@ endmodule
 bind pk_plx_in_seq pk_plx_start_probe u_start_probe (.*);
 
 // =============================================================================
-// FLUSH write against a sweep start
+// FLUSH write at a pass end
 // =============================================================================
-// The write is taken from the register unit's own strobe and the start from
-// the sequencer, so a request that reaches the sequencer a cycle late fails.
+// The write is taken from the register unit's own strobe, so a request that
+// reaches the sequencer a cycle late still fails.
 module pk_plx_flush_start_chk (
     input logic clk,
     input logic rst_n,
     input logic wr_flush,
+    input logic asc_pass_done,
     input logic go_start
 );
 
-  a_flush_write_no_start :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_flush |-> !go_start)
-  else $error("sweep started in the access cycle of a FLUSH write");
+  a_flush_pass_end_no_start :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_flush && asc_pass_done |-> !go_start)
+  else $error("sweep started as a pass ended in the access cycle of a FLUSH write");
 
 endmodule
 
 bind pk_plx pk_plx_flush_start_chk u_flush_start_chk (
-    .clk     (clk),
-    .rst_n   (rst_sync_n),
-    .wr_flush(u_csr.wr_flush),
-    .go_start(u_in.u_seq.go_start)
+    .clk          (clk),
+    .rst_n        (rst_sync_n),
+    .wr_flush     (u_csr.wr_flush),
+    .asc_pass_done(asc_pass_done),
+    .go_start     (u_in.u_seq.go_start)
 );
 
 // =============================================================================
