@@ -149,9 +149,10 @@ the new list in one cycle per plot, at most PLOT_MAX more, within
 PLX_PASS_LAT cycles of pipeline. A hold therefore lasts at most
 PLX_IN_HOLD = 3 PLOT_MAX + PLX_PASS_LAT cycles (800 at PLOT_MAX = 256), in
 which ``pk_cfar`` can send at most 20 + 800 / 8 + 1 = 121 records.
-PLX_IN_DEPTH is that figure rounded up to a power of two. Per sweep the work is bounded by
-the sweep's length as well, because open plots hold disjoint intervals, so
-the FIFO drains within every sweep of ``pk_cfar`` from 64 to 4,096 cells.
+PLX_IN_DEPTH is that figure rounded up to a power of two. Per sweep the work
+is bounded by the sweep's length as well, because open plots hold disjoint
+intervals, so the FIFO drains within every sweep of ``pk_cfar`` from 64 to
+4,096 cells.
 
 The report path takes one plot every PLX_SLOT (8) cycles, which is slower
 than a sink that accepts every beat of five-beat records. It keeps pace with
@@ -184,7 +185,11 @@ parser keeps no summary flags beyond the record in hand. A four-entry prefetch b
 record per cycle, and the sequencer takes d as the difference of the
 sequence numbers of consecutive sweeps. The sequencer behind the FIFO issues START, DET and END items to ``pk_plx_run``. It issues
 a START only when no sweep is in progress, and a sweep is in progress from
-its START until ``asc_pass_done``. This state drives the flush order and
+its START until ``asc_pass_done``. A waiting START is issued in the cycle after
+``asc_pass_done`` at the earliest, because a FLUSH or ENABLE write in the
+cycle in which the pass ends only reaches ``csr_flush_req`` and
+``csr_enable`` at the end of that cycle, and it must be seen before the
+next sweep starts. This state drives the flush order and
 never ends a sweep. STATUS.SWEEP (``in_sweep``) shows it, and it also rises
 in the cycle after the last beat of a record that passed the checks while
 no sweep is in progress and no flush is due, because that record starts its
@@ -207,8 +212,7 @@ Port                   Width  Dir   Description
 =====================  =====  ====  =========================================
 s_axis_*               --     --    Input stream of the top
 csr_enable             1      in    CTRL.ENABLE
-csr_flush_req          1      in    CTRL.FLUSH pending, high from the
-                                    access cycle of the write
+csr_flush_req          1      in    CTRL.FLUSH pending
 csr_gap_r              2      in    Configuration, sampled at START
 csr_gap_az             4      in
 csr_split_drop         16     in
@@ -425,13 +429,9 @@ STATUS.FLUSHING is high while FLUSH is pending, while ENABLE is clear and
 ``in_enabled`` is set with ``in_sweep`` low, in the ``in_flush`` cycle and
 from then until ``asc_flush_done``. A flush due from a cleared ENABLE
 therefore shows in the cycle in which SWEEP falls at the end of the pass,
-and STATUS never reads idle before that flush runs. FLUSH pending is set
-at the end of the setup cycle of a legal FLUSH write, so it already holds
-back a sweep start in the access cycle from a flop, and no read can see it
-early. A write whose setup cycle fell in reset sets it at the end of its
-access cycle, when no record can yet be waiting. FLUSH pending clears on
-``asc_flush_done`` unless a FLUSH write is in its setup or access cycle,
-which leaves it set for a second flush. The event pulses of the other
+and STATUS never reads idle before that flush runs. FLUSH pending
+clears on ``asc_flush_done`` unless FLUSH is written with 1 in the same
+cycle, which leaves it set for a second flush. The event pulses of the other
 units increment the counters and set IRQ_STATUS bits, and ``irq`` is
 registered. ``pready`` is the synchronized reset itself, and
 ``s_axis_tready`` of ``pk_plx_in`` is gated by it, so both rise in the first
@@ -445,8 +445,7 @@ Port                   Width  Dir   Description
 =====================  =====  ====  =========================================
 APB4 signals           --     --    As the top, ``pready`` low in reset
 csr_enable             1      out   CTRL.ENABLE
-csr_flush_req          1      out   FLUSH pending, high from the access
-                                    cycle of the write
+csr_flush_req          1      out   FLUSH pending
 csr_gap_r .. csr_*     --     out   Configuration registers (4.2)
 in_enabled, in_sweep,  1      in    STATUS bits
 in_discard
@@ -478,7 +477,7 @@ PLOT_MAX ids, and an allocation finds fewer than PLOT_MAX open. STATUS is
 checked to read SWEEP while a record of a startable sweep waits in the
 input and until the pass ends, and FLUSHING while a flush is due. The open
 count holds while the association unit is idle. No sweep starts in the
-access cycle of a FLUSH write, and the input is held at a pass end, with at
+cycle in which a pass ends, and the input is held at a pass end, with at
 most one flush, for at most PLX_IN_HOLD cycles.
 
 6 Open points
