@@ -135,21 +135,24 @@ and after that one record per 8 cycles.
 The run builder takes one detection per cycle and pops one boundary per
 cycle when the head boundary lies below the detection. After START it waits
 for the new boundary head, which takes two cycles and is counted in
-PLX_PASS_LAT. The pass takes one stream item per cycle. A plot and its
-boundary form one item when no run lies between them, and so do a run and
-its new cut. Store accesses of the pass add one cycle for each plot that
-joins a component with a run and one for each store write, and these are
-paced by the runs.
+PLX_PASS_LAT. The pass takes one stream item per cycle. A plot and the
+live boundary above it are two items, taken in consecutive cycles, because
+the boundary ends the plot's component and the finish stages close one
+component per cycle. A run and its new cut form one item. Store accesses of
+the pass add one cycle for each plot that joins a component with a run and
+one for each store write, and these are paced by the runs.
 
 The input is held while a pass ends and a flush runs. After the last record
-of a sweep, the pass walks the rest of the old list in at most PLOT_MAX
-cycles, and a flush walks the new list in at most PLOT_MAX more, within
+of a sweep, the pass walks the rest of the old list in at most 2 PLOT_MAX
+cycles, two for every plot with a live boundary above it, and a flush walks
+the new list in one cycle per plot, at most PLOT_MAX more, within
 PLX_PASS_LAT cycles of pipeline. A hold therefore lasts at most
-2 PLOT_MAX + PLX_PASS_LAT cycles (544 at PLOT_MAX = 256), in which
-``pk_cfar`` can send at most 20 + 544 / 8 + 1 = 89 records. PLX_IN_DEPTH is
-that figure rounded up to a power of two. Per sweep the work is bounded by
-the sweep's length as well, because open plots hold disjoint intervals, so
-the FIFO drains within every sweep of ``pk_cfar`` from 64 to 4,096 cells.
+PLX_IN_HOLD = 3 PLOT_MAX + PLX_PASS_LAT cycles (800 at PLOT_MAX = 256), in
+which ``pk_cfar`` can send at most 20 + 800 / 8 + 1 = 121 records.
+PLX_IN_DEPTH is that figure rounded up to a power of two. Per sweep the work
+is bounded by the sweep's length as well, because open plots hold disjoint
+intervals, so the FIFO drains within every sweep of ``pk_cfar`` from 64 to
+4,096 cells.
 
 The report path takes one plot every PLX_SLOT (8) cycles, which is slower
 than a sink that accepts every beat of five-beat records. It keeps pace with
@@ -182,7 +185,11 @@ parser keeps no summary flags beyond the record in hand. A four-entry prefetch b
 record per cycle, and the sequencer takes d as the difference of the
 sequence numbers of consecutive sweeps. The sequencer behind the FIFO issues START, DET and END items to ``pk_plx_run``. It issues
 a START only when no sweep is in progress, and a sweep is in progress from
-its START until ``asc_pass_done``. This state drives the flush order and
+its START until ``asc_pass_done``. A waiting START is issued in the cycle after
+``asc_pass_done`` at the earliest, because a FLUSH or ENABLE write in the
+cycle in which the pass ends only reaches ``csr_flush_req`` and
+``csr_enable`` at the end of that cycle, and it must be seen before the
+next sweep starts. This state drives the flush order and
 never ends a sweep. STATUS.SWEEP (``in_sweep``) shows it, and it also rises
 in the cycle after the last beat of a record that passed the checks while
 no sweep is in progress and no flush is due, because that record starts its
@@ -469,7 +476,9 @@ equals the ids owned by open plots, open and closed plots each own at most
 PLOT_MAX ids, and an allocation finds fewer than PLOT_MAX open. STATUS is
 checked to read SWEEP while a record of a startable sweep waits in the
 input and until the pass ends, and FLUSHING while a flush is due. The open
-count holds while the association unit is idle.
+count holds while the association unit is idle. No sweep starts in the
+cycle in which a pass ends, and the input is held at a pass end, with at
+most one flush, for at most PLX_IN_HOLD cycles.
 
 6 Open points
 =============
