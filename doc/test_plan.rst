@@ -1013,8 +1013,10 @@ theme on further seeds (``PLX_SOAK_SEEDS``, 20 by default, from
 seed. It is not part of ``make check`` and is run before a release. A seed
 that fails there is kept as a case named after its theme and seed (for
 example ``plx_random_errors_s8``), which ``make test-plx`` runs with the
-named cases. The kept seeds stay out of ``make coverage-plx``, where any
-failing run fails the target, until they pass.
+named cases. The kept seeds run in ``make test-plx`` alone, because
+``make coverage-plx`` fails on any failing run. The 23 seeds kept so far
+found the faults fixed in the association's split close and in
+STATUS.SWEEP and STATUS.FLUSHING, and all of them pass now.
 
 9.7 Requests in one cycle
 -------------------------
@@ -1046,6 +1048,8 @@ c_plx_start_cfg_write          plx_start_write         Configuration write in th
                                                        start cycle
 c_plx_start_enable_write       plx_start_enable        ENABLE write in the start
                                                        cycle
+c_plx_flush_pass_end           plx_flush_pass_end      FLUSH written as a pass
+                                                       ends, a sweep waiting
 c_plx_flush_end_write          plx_same_cycle          FLUSH written as a flush
                                                        ends
 c_plx_stall_beat               plx_stall_beat          Beat accepted as the open
@@ -1087,13 +1091,12 @@ changes the plots or the counters.
 
 ``plx_flush_pass_end`` writes FLUSH once per sweep, each time one cycle
 later, from 8 to 55 cycles after the summary of the sweep is accepted, so
-that one write meets the end of its pass. It fails while the RTL starts the
-waiting sweep in the cycle the pass ends (see dv/plx/known_failures.txt).
-Its records are the same in either order, so only the assertion sees the
-fault. Until it passes, it runs in ``make test-plx`` alone, with the kept
-seeds, so its cover point ``c_plx_flush_pass_end`` is bound but not counted
-by ``make coverage-plx``. ``a_flush_first`` holds in every other run of
-``make test-plx`` on ``tb_plx``. The chained runs on ``tb_chain`` do not
+that one write meets the end of its pass. A waiting sweep starts in the
+cycle after its pass ends, so the FLUSH written in that cycle is pending
+before the start. The records are the same in either order, so only the
+assertion sees a fault here, and ``a_flush_pass_end_no_start`` in the start
+probe checks the same rule inside the block. ``a_flush_first`` holds in
+every run of ``make test-plx`` on ``tb_plx``. The chained runs on ``tb_chain`` do not
 carry these assertions.
 
 ``plx_irq_clear_flush`` follows each of three flushes with a train of
@@ -1110,7 +1113,7 @@ reached by any case.
 9.8 Report path, capacity and input timing
 ------------------------------------------
 
-Three named cases check rules of the Plot Extractor Interface Specification
+Four named cases check rules of the Plot Extractor Interface Specification
 that the random scenes reach only by chance. They are given in the table
 below and run in ``make test-plx`` on both simulators.
 
@@ -1133,6 +1136,12 @@ plx_spec_input_full        PLOT_MAX 256. A pass that ages   ``s_axis_tready`` fa
                            the next sweep's 200 records     sweep and one beat more, and
                            are offered back to back         no record is lost (Section
                                                             3.5)
+plx_spec_walk_hold         PLOT_MAX 128, 128 split plots    ``s_axis_tready`` never falls
+                           with 127 live boundaries, the    (Section 3.5)
+                           pass of an empty sweep and a
+                           flush, behind a burst of 20
+                           records and then one record
+                           per 8 cycles
 =========================  ===============================  ===============================
 
 No target checks the pass bound of Section 4.4, because the testbench does

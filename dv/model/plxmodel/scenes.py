@@ -1240,6 +1240,6 @@ def plx_irq_clear_flush(seed=SEEDS["plx_irq_clear_flush"], writes=16):
 
 # Named cases that fail on the RTL run in test-plx alone until they pass,
 # because coverage-plx fails on any failing run.
-FAILING = ("plx_flush_pass_end",)
+FAILING = ()
 
 SCENES = {name: globals()[name] for name in SEEDS}

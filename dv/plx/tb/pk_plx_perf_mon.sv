@@ -135,7 +135,7 @@ endmodule
 bind pk_plx_in pk_plx_perf_mon #(
     .DEPTH     (PLX_IN_DEPTH),
     .PTR_W     (IN_PTR_W),
-    .HOLD_LIMIT(2 * PLOT_MAX + PLX_PASS_LAT)
+    .HOLD_LIMIT(PLX_IN_HOLD)
 ) u_pk_plx_perf_mon (
     .clk           (clk),
     .rst_n         (rst_n),
