@@ -695,13 +695,21 @@ module tb_plx;
 
   // A FLUSH write is owed from the next cycle until a flush starts, and no
   // sweep may start meanwhile. In its own cycle a start is allowed, except
-  // as a pass ends.
+  // as a pass ends. A write while a flush runs has no effect unless it meets
+  // the flush's end, so it owes nothing.
   logic flush_owed;
+  logic flush_running;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) flush_running <= 1'b0;
+    else if (flush_end) flush_running <= 1'b0;
+    else if (flush_start) flush_running <= 1'b1;
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) flush_owed <= 1'b0;
     else if (flush_start) flush_owed <= 1'b0;
-    else if (flush_write) flush_owed <= 1'b1;
+    else if (flush_write && !(flush_running && !flush_end)) flush_owed <= 1'b1;
   end
 
   a_flush_first :
