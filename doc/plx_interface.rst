@@ -641,6 +641,8 @@ Requests in one cycle                            Outcome
 ===============================================  ============================================
 Configuration write and a sweep start            The sweep uses the value before the write
 ENABLE write and a sweep start                   The sweep sees the old ENABLE
+FLUSH write and a sweep start                    The sweep starts, and the flush runs after
+                                                 its pass
 FLUSH write and the end of a pass                The flush runs before the next sweep starts
 FLUSH write and the end of a flush               The write is a new request. FLUSH stays 1,
                                                  and a second flush runs before the next

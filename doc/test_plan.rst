@@ -1072,6 +1072,7 @@ Requests in one cycle                               Case                   Check
 ==================================================  =====================  =================================
 Configuration write and a sweep start               plx_start_write        Plots, ``a_start_config``
 ENABLE write and a sweep start                      plx_start_enable       Plots, ``a_start_config``
+FLUSH write and a sweep start                       none                   ``a_flush_first`` allows it
 FLUSH write and the end of a pass                   plx_flush_pass_end     ``a_flush_first``
 FLUSH write and the end of a flush                  plx_same_cycle         Plots, FLUSH and FLUSH_DONE
 A beat accepted and the stall of the open sweep     plx_stall_beat         Plots and counters
@@ -1104,11 +1105,13 @@ FLUSH_DONE clears, the trains one cycle apart, so that one clear meets the
 end of a flush. The last clears come after the flush, so the final
 IRQ_STATUS read does not show the race, and only the assertion does.
 
-Two rows are not driven. The specification does not give the cycle in which
-a counter is incremented or a close queue entry is freed, relative to the
-port, so the model cannot place the read or the close in that cycle. The
-cover point ``c_plx_close_at_free`` is bound for the last of them and is not
-reached by any case.
+Three rows are not driven. The specification does not give the cycle in
+which a counter is incremented or a close queue entry is freed, relative to
+the port, so the model cannot place the read or the close in that cycle. A
+FLUSH write at a sweep start from idle is placed by no case, although the
+start lag of Section 3.2 would allow it. The cover point
+``c_plx_close_at_free`` is bound for the close and is not reached by any
+case.
 
 9.8 Report path, capacity and input timing
 ------------------------------------------

@@ -11,7 +11,7 @@ target. Both are Verilog-2005 for one 80 MHz clock on IHP SG13G2, and each
 has its own top, file list, specification and tests.
 
 The detector is at release 1.0. The plot extractor is complete in function
-and tested, with the open closure items given in its known issues.
+and tested, with the closure items it misses given in its known issues.
 
 ## Detector (pk_cfar), release 1.0
 
@@ -143,28 +143,46 @@ PLOT_MAX = 256 unless stated. Each names the make target that measured it.
 
 | Item | Target | Result | Make target |
 |---|---|---|---|
-| Plot records of every case, bit for bit against the model, both simulators | all pass | 90 of 90 runs | `make test-plx` |
+| Plot records of every case, bit for bit against the model, both simulators | all pass | @TESTPLX@ | `make test-plx` |
 | Unit tests of the input, run, association, report and register units | all pass | all pass | `make test-plx-units` |
-| Input hold behind the detector, 256 plots flushed between sweeps of 4,096 cells | at most 2 PLOT_MAX + 32 = 544 cycles | 277 cycles | `make perf-plx` |
+| Random scenes, 40 further seeds of each of the six themes, Verilator | all pass | @SOAK@ | `make plx-soak PLX_SOAK_SEEDS=40 PLX_SIMS=verilator` |
+| Chained scenes behind `pk_cfar` with random sink backpressure, ten scenes and one run with the link held | all pass | all pass, the held run with 17 OVERFLOW and 4 MERGED summaries, 285 records dropped and 13 INCOMPLETE plots | `make test-plx` |
+| Input hold behind the detector, 256 plots flushed between sweeps of 4,096 cells, against the hold the input FIFO is sized for | at most 3 PLOT_MAX + 32 = 800 cycles | 277 cycles | `make perf-plx` |
 | Input FIFO peak and `s_axis_tready` low cycles with the detector as the source | tready never falls | 15 of 128 entries, 0 cycles | `make perf-plx` |
 | Worst pass at L = 64 against the sweep time | within 589 cycles | 516 cycles | `make perf-plx` |
-| Line and branch coverage of rtl/plx/ | 90% | 99.7% and 96.9% | `make coverage-plx` |
-| Test-plan cover points of the plot extractor | all hit | 44 of 44 | `make coverage-plx` |
-| Formal checks at PLOT_MAX = 8: ids never lost or duplicated, lists sorted and disjoint, cells conserved | proved | bounded at depth 20, all pass | `make formal-plx` |
-| Mutant rows of the plot extractor, 30 deliberate test bugs (M46 to M79, four retired for not building) | all killed, at most 2 waived in the whole table | 29 killed, 1 waived | `make mutants` |
-| Synthesis, slow corner, 12.5 ns | no negative slack | +0.328 ns, 70,825 cells with 15 SRAM macros | `make synth-plx` |
+| Flush of 256 open plots | at most PLOT_MAX = 256 cycles | 261 cycles (missed, see known issues) | `make perf-plx` |
+| Line and branch coverage of rtl/plx/ | 90% | @COV@ | `make coverage-plx` |
+| Test-plan cover points of the plot extractor | all hit | @COVPTS@ | `make coverage-plx` |
+| Ids never lost or duplicated | proved | id pool unbounded at PLOT_MAX = 4, whole association bounded at depth 32 (PLOT_MAX = 4) and 23 (PLOT_MAX = 8), id budget with the report side bounded at depth 36 (PLOT_MAX = 2) | `make formal-plx` |
+| Lists sorted and disjoint | proved | list reader unbounded at PLOT_MAX = 8, whole association bounded at depth 31 (PLOT_MAX = 4) and 22 (PLOT_MAX = 8) | `make formal-plx` |
+| Every accepted detection in exactly one plot or one counted drop | proved | input records and FIFO, run unit and report unit unbounded, sweep membership and the association's share bounded at depth 20 | `make formal-plx` |
+| Mutant rows of the plot extractor, 30 deliberate test bugs (M46 to M79, four retired for not building) | all killed, at most 2 waived in the whole table | 29 killed, 1 proved equivalent, 0 waived | `make mutants`, `make mutants-equiv` |
+| Synthesis, slow corner, 12.5 ns | no negative slack | +0.352 ns, 71,246 cells with 15 SRAM macros | `make synth-plx` |
 | Synthesized netlist on `plx_record` from X, control outputs known after reset | passes | passes, 285 beats and 8 plots | `make gate-plx` |
 | Synthesized netlist equal to its RTL, no unknown value in the reference | equal, none | equal, none | `make eq-plx` |
+
+The formal checks run at PLOT_MAX = 2 to 8. The id pool, the list reader and
+the input, run and report units are proved for every depth by induction,
+each under assumptions on its ports that the proof of its neighbour asserts.
+The association as a whole is checked from reset only, because induction
+over its pass pipeline needs invariants on the legal contents of every stage
+that have not been found. doc/test_plan.rst gives every proof with its size,
+reductions and time. `make mutants-equiv` proves the six equivalent rows of
+the whole table in about 4.5 minutes, the longest being the association
+miter of M61 at 170 s.
 
 ### Known issues
 
 | Issue | Reason |
 |---|---|
-| The formal checks of the plot extractor are bounded at depth 20 | Induction and PDR did not finish within 300 s, and the helper invariants over the pass pipeline that induction needs have not been written. Depth 20 covers one whole pass with its closes, not a second pass over a list that the first one wrote. The cell check covers `pk_plx_asc` alone. |
-| The plot extractor is not laid out | It synthesizes to 70,825 cells (about 55,400 at PLOT_MAX = 16), and `pk_plx_asc` alone to about 52,000, over the 40,000 cells of one layout, so it needs to be laid out in pieces smaller than its units. Its equivalence check and gate-level run therefore take the synthesized netlist. |
-| A pass and the flush after it can last longer than the detector's sweep at L = 4,096 | A pass lasts as long as the detector takes to send the sweep's records, so a flush after it (261 cycles for 256 plots) delays the next sweep by up to 182 cycles. The backlog is 15 FIFO entries and drains within the next pass (`make perf-plx`). |
-| No top-level case writes a configuration register in the exact cycle a sweep starts | The outcome is specified (the sweep uses the value before the write), but the plot extractor testbench has no anchor at a sweep start, so the race is not driven by any test. |
-| Mutant row M61 is waived | The fault only adds reads of boundary bank 0, and the read queue takes RAM data only in the cycle after its own read, so no output changes. This is an argument from the RTL, not a proof, because no miter of the association unit was built. |
+| The association's ids and lists checks are bounded (depth 32 and 31 at PLOT_MAX = 4, 23 and 22 at PLOT_MAX = 8) and reach neither depth 40 nor the first drop at a full close queue (cycle 39) | Induction of the whole unit fails on `a_bank_counts` and `a_pipe_empty`, because the legal contents of the pass pipeline stages and the place of every open id within a pass are not constrained. Two attempts did not close it. The deeper runs at PLOT_MAX = 4 cut the store entry carried between two stages to a free value and draw runs from the first and last 8 cells only. |
+| The cell conservation chain is open at the association | Its share is bounded at depth 20 and assumes runs of at most 3 cells that rise and stay inside live boundaries, which the run unit's proof does not establish. The lost count that the report proof assumes and the order of pass and flush ends that the input proof assumes are not proved of `pk_plx_asc`. The input FIFO's fixed depth of 32 records at PLOT_MAX = 8 keeps the sweep membership check at depth 20. |
+| A flush of 256 open plots takes 261 cycles against the PLOT_MAX of the interface specification (Section 6.3) | The walk takes one cycle per plot, and 5 cycles more go to reading the first list entry through the single-port RAM and to reporting the end once the boundary queue is reloaded. Removing them needs the list head prefetched and the flush sequencer reworked. The input FIFO is sized with this margin (`make perf-plx`). |
+| The plot extractor is not laid out | It synthesizes to 71,246 cells, and `pk_plx_asc` alone to about 52,000, over the 40,000 cells of one layout, so it needs to be laid out in pieces smaller than its units. Its equivalence check and gate-level run therefore take the synthesized netlist. |
+| A pass and the flush after it can last longer than the detector's sweep at L = 4,096 | A pass lasts as long as the detector takes to send the sweep's records, so a flush after it delays the next sweep by up to 182 cycles. The backlog is 15 FIFO entries and drains within the next pass (`make perf-plx`). |
+| The walk of an open plot with a live boundary above it takes two cycles | The boundary ends the plot's component, and the finish stages close one component per cycle. The input FIFO is sized for a hold of 3 PLOT_MAX + 32 cycles instead of 2 PLOT_MAX + 32, which doubles it at PLOT_MAX = 128 only. |
+| No case drives a counter read against its increment, a close against the report path freeing a close queue entry, or a FLUSH write at a sweep start from idle | The specification does not give the cycle of the increment or of the free relative to the ports, so the model cannot place those accesses. The cover point for the close is bound and not reached. The FLUSH write at a start could be placed from the start lag, and no case does so yet. |
+| Chained runs with the link held are not part of `make coverage-plx` | The coverage run takes the chained cases with the link free. A summary merged at the very end of a scan, which leaves the last sweep to the 65,536-cycle stall rule, is not reached by the chain. |
 | Two plots within GAP_R of each other merge one sweep late when only a run that starts after the upper plot bridges them | The association forms components in stream order, as the interface specification states. It happens only after GAP_R is raised or a boundary is discarded. |
 
 ## Documents
