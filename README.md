@@ -143,16 +143,16 @@ PLOT_MAX = 256 unless stated. Each names the make target that measured it.
 
 | Item | Target | Result | Make target |
 |---|---|---|---|
-| Plot records of every case, bit for bit against the model, both simulators | all pass | @TESTPLX@ | `make test-plx` |
+| Plot records of every case, bit for bit against the model, both simulators | all pass | 194 of 194 runs | `make test-plx` |
 | Unit tests of the input, run, association, report and register units | all pass | all pass | `make test-plx-units` |
-| Random scenes, 40 further seeds of each of the six themes, Verilator | all pass | @SOAK@ | `make plx-soak PLX_SOAK_SEEDS=40 PLX_SIMS=verilator` |
+| Random scenes, 40 further seeds of each of the six themes, Verilator | all pass | 240 of 240 runs | `make plx-soak PLX_SOAK_SEEDS=40 PLX_SIMS=verilator` |
 | Chained scenes behind `pk_cfar` with random sink backpressure, ten scenes and one run with the link held | all pass | all pass, the held run with 17 OVERFLOW and 4 MERGED summaries, 285 records dropped and 13 INCOMPLETE plots | `make test-plx` |
 | Input hold behind the detector, 256 plots flushed between sweeps of 4,096 cells, against the hold the input FIFO is sized for | at most 3 PLOT_MAX + 32 = 800 cycles | 277 cycles | `make perf-plx` |
 | Input FIFO peak and `s_axis_tready` low cycles with the detector as the source | tready never falls | 15 of 128 entries, 0 cycles | `make perf-plx` |
 | Worst pass at L = 64 against the sweep time | within 589 cycles | 516 cycles | `make perf-plx` |
 | Flush of 256 open plots | at most PLOT_MAX = 256 cycles | 261 cycles (missed, see known issues) | `make perf-plx` |
-| Line and branch coverage of rtl/plx/ | 90% | @COV@ | `make coverage-plx` |
-| Test-plan cover points of the plot extractor | all hit | @COVPTS@ | `make coverage-plx` |
+| Line and branch coverage of rtl/plx/ | 90% | 99.9% and 97.6% | `make coverage-plx` |
+| Test-plan cover points of the plot extractor | all hit | 53 of 53 | `make coverage-plx` |
 | Ids never lost or duplicated | proved | id pool unbounded at PLOT_MAX = 4, whole association bounded at depth 32 (PLOT_MAX = 4) and 23 (PLOT_MAX = 8), id budget with the report side bounded at depth 36 (PLOT_MAX = 2) | `make formal-plx` |
 | Lists sorted and disjoint | proved | list reader unbounded at PLOT_MAX = 8, whole association bounded at depth 31 (PLOT_MAX = 4) and 22 (PLOT_MAX = 8) | `make formal-plx` |
 | Every accepted detection in exactly one plot or one counted drop | proved | input records and FIFO, run unit and report unit unbounded, sweep membership and the association's share bounded at depth 20 | `make formal-plx` |
@@ -210,8 +210,8 @@ the coverage of each block, the formal proofs and the mutant table. The
 stages run side by side on `nproc` cores and share their job slots, and every
 run keeps its log under build/. `make elab` also fails on any read that can
 pass the end of an array. `.ci/run` installs what these need and calls
-`make check`. A full run of `.ci/run` on a clean clone took 16 minutes on
-8 cores, with other jobs loading the machine.
+`make check`. A full run of `.ci/run` on a clean clone took 28 minutes on
+8 cores, with other jobs loading the machine, and passed all 7 stages.
 
 A plot extractor case that fails would be listed in
 dv/plx/known_failures.txt with its reason, and `make test-plx` reports it
@@ -229,10 +229,12 @@ mutant equivalence proofs (`make mutants-equiv`) run outside `make check`
 because of their run time. Each was run on the detector's released RTL from
 a clean clone, with the results above. The plot extractor's synthesis
 (`make synth-plx`), the gate-level run and equivalence check of its netlist
-(`make gate-plx`, `make eq-plx`) and its rate measurement behind the detector
-(`make perf-plx`) also run outside `make check`. The commands of the synthesis tool, the
-router, the simulator and the equivalence checker are kept in tools/, whose
-README gives their versions and which tool runs each step.
+(`make gate-plx`, `make eq-plx`), its rate measurement behind the detector
+(`make perf-plx`) and the random scenes on further seeds (`make plx-soak`)
+also run outside `make check`. Each was run on the plot extractor's final
+RTL, with the results above. The commands of the synthesis tool, the router,
+the simulator and the equivalence checker are kept in tools/, whose README
+gives their versions and which tool runs each step.
 
 The reference models are Python with NumPy and SciPy in dv/model/ (pkmodel
 for the detector, plxmodel for the plot extractor). The detector's testbench
