@@ -426,3 +426,109 @@ PLOT_MAX = 256), and PLX_IN_DEPTH at PLOT_MAX = 128 went from 64 to 128
 records. The depth at PLOT_MAX = 256 is unchanged. The case
 ``plx_spec_walk_hold`` holds the input behind a walk of 128 plots with 127
 live boundaries and a flush, and ``s_axis_tready`` stays high.
+
+Clutter map
+===========
+
+The plan of the clutter map was reviewed against the requirements before any
+of its RTL was written, by working concrete cases through it. The tap to
+return budget, the update rate against the shortest visit, the sum widths,
+the row stride and the sizes of the on-chip RAMs were recomputed and hold.
+The table below gives each failing case, its severity, the fix and the case
+that covers it. The cases run in the chained testbench of the detector and
+the clutter map against the clutter map model, and are listed in the
+Papakura-CFAR Test Plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - C1
+     - A staring antenna ends visit v at VISIT_MAX and starts v + 1 in the
+       same bin. The on-demand read of v + 1 was allowed because the update
+       of v had issued no write yet, so it returned the old row, and the
+       later write of v + 1 overwrote the update of v. ENABLE cleared and set
+       within one bin, and a reversal behind a slow read, fail the same way.
+     - High
+     - A row whose update is unwritten or whose write is unanswered is
+       pending. A visit that starts in a pending row waits for the update
+       and takes the new row from the update's buffer, unmapped until then.
+       Every other row is read only after every write of it has its
+       response.
+     - ``cmap_staring``, ``cmap_enable_toggle``, ``cmap_sector_scan`` and
+       ``cmap_sector_slow``, and the formal property that no row read is
+       issued while a write of it is unanswered
+   * - C2
+     - One group per bin at L = 64 with a memory latency of 1,000 cycles.
+       The next row is needed 590 cycles after it is requested, so no group
+       is ever mapped. With two bins per group, bin b + 1 is never the next
+       bin.
+     - High
+     - The prefetch follows the last signed step of the bin. The rate target
+       is set at the radar's repetition intervals (40,000 cycles at L =
+       4,096, 2,000 at L = 64), and back-to-back groups at L = 64 report
+       their unmapped groups.
+     - ``cmap_step2`` and ``cmap_slow_memory``, and the clutter map's rate
+       measurement at steps of one and two bins
+   * - C3
+     - ``pk_cmap`` is reset in the middle of a 16-beat write burst while the
+       memory is not. The first beats of the next row land in the tail of
+       the old one, and old responses answer new requests.
+     - High
+     - ``rst_n`` is also ARESETn of the AXI4 port, and the integrator resets
+       the memory port that faces the block with it. A cut burst leaves a
+       row partly written, which reset has already marked invalid.
+     - ``cmap_reset_burst``, and ``cmap_two_instances``, in which one
+       instance is reset in mid-burst while the other keeps running on the
+       shared memory
+   * - C4
+     - L = 4,096 needs RS >= 2. A buoy B above the sea in one of four range
+       cells raised a mean-based map cell by B/4, so every buoy above about
+       14.5 dB passed in the map modes.
+     - High
+     - Each group adds the largest level among a map cell's range cells, and
+       the scan sample is the mean of these over the visit's groups.
+     - ``cmap_buoy_rs2``, a learned point at RS = 2 suppressed while a
+       moving target beside it passes
+   * - C5
+     - A commit from M = 1 to M = 4 raises the sea by about 2.65 log2 units,
+       but the map was kept, so map-only mode alarmed at about 0.087 instead
+       of 1e-3 for 2^K scans.
+     - High
+     - The tap carries M, and a change of M clears the map.
+     - ``cmap_change_m``, checking that the map restarts, and
+       ``cmap_change_l``
+   * - C6
+     - A read error rebuilt the row from one visit while the count still
+       passed LEARN, so a row of one visit was used at once.
+     - Medium
+     - A read error writes the scan sample with the count set to one.
+     - ``cmap_read_error``, on a learned row
+   * - C7
+     - At K = 7 a row seeded from its first visit kept that visit's weight
+       of 0.9 after 15 visits, so no LEARN up to 15 could protect it.
+     - Medium
+     - The gain is 2^-k with k = min(K, floor(log2(c + 1))), and the count
+       and LEARN take 8 bits.
+     - ``cmap_learn_k7``, and the model's unit tests of the update at K = 0
+       and 7
+   * - C8
+     - A short sweep's cells past its end read as the floor code and were
+       accumulated, pulling learned land down by m/8 at K = 3.
+     - Medium
+     - The tap carries the group's SHORT and lost-input flags. Such groups
+       are mapped but not accumulated, and are counted.
+     - ``cmap_short_sweeps``, short sweeps inside learned land
+   * - C9
+     - L is a detector register, so ``pk_cmap`` cannot refuse L = 4,096 at
+       RS = 0, which indexed 4,096 entries into 1,024-entry buffers and wrote
+       over three rows.
+     - Medium
+     - A group with more than 1,024 map cells is neither mapped nor
+       accumulated, and is counted.
+     - ``cmap_oversize``, an oversize group between legal ones
