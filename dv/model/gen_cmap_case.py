@@ -1,0 +1,483 @@
+#!/usr/bin/env python3
+# =============================================================================
+# gen_cmap_case.py : clutter map scenes for the chained testbench
+# =============================================================================
+import argparse
+import os
+import sys
+
+import numpy as np
+
+from cmapmodel import regs as cregs
+from cmapmodel.casefile import Items
+from pkmodel import regs
+from pkmodel.case import Case, FrontEnd, Instances
+from pkmodel.cases import offsets, q610
+from pkmodel.stimulus import quantize
+
+# The detector model stores DET_CFG through this mask, so CMAP_MODE must
+# pass it for the groups to carry their mode.
+regs.DET_CFG_MASK |= 0xC0000000
+
+NOISE = 2.0e6
+LENGTH = 64
+BASE = 0x0010_0000
+
+
+def db(value):
+    return 10.0 ** (value / 10.0)
+
+
+# -----------------------------------------------------------------------------
+# Scenes
+# -----------------------------------------------------------------------------
+class Scene:
+    """Returns that stay from scan to scan, and targets that move."""
+
+    def __init__(self, rng, length=LENGTH):
+        self.rng = rng
+        self.length = length
+        self.patches = []           # (bin range, cell range, dB over noise)
+        self.targets = []           # (bin, first cell, cells per scan, dB)
+
+    def land(self, bins, cells, level):
+        self.patches.append((bins, cells, level))
+        return self
+
+    def point(self, bin_index, cell, level):
+        self.patches.append(((bin_index, bin_index + 1), (cell, cell + 1), level))
+        return self
+
+    def target(self, bin_index, cell, speed, level):
+        self.targets.append((bin_index, cell, speed, level))
+        return self
+
+    def sweep(self, bin_index, scan, length=None):
+        length = length or self.length
+        rng = self.rng
+        z = (rng.standard_normal(length) + 1j * rng.standard_normal(length)) * np.sqrt(NOISE / 2)
+        for (b0, b1), (c0, c1), level in self.patches:
+            if b0 <= bin_index < b1:
+                stop = min(c1, length)
+                phase = np.exp(2j * np.pi * rng.random(max(stop - c0, 0)))
+                z[c0:stop] = np.sqrt(NOISE * db(level)) * phase
+        for b, cell, speed, level in self.targets:
+            r = cell + speed * scan
+            if b == bin_index and 0 <= r < length:
+                z[r] += np.sqrt(NOISE * db(level)) * np.exp(2j * np.pi * rng.random())
+        return quantize(z)
+
+
+class MapCase:
+    """One detector case with its clutter map items."""
+
+    def __init__(self, name, seed, length=LENGTH, m=1, cmap_mode=1, n=16,
+                 rs=0, ab=4, k=1, learn=2, offset=2.0, base=BASE, memory=(4, 40, 100),
+                 case=None):
+        self.name = name
+        self.case = case or Case(name, seed, sink_ready_pct=100, watchdog=400000)
+        self.rng = self.case.rng
+        self.items = Items()
+        self.length = length
+        self.m = m
+        self.n = n
+        self.ab = ab
+        self.scene = Scene(self.rng, length)
+        self.items.memory(memory[0], memory[1], memory[2], seed)
+        self.detector(cmap_mode, m, length)
+        self.map_write(cregs.BASE, base)
+        self.map_write(cregs.GEOM, cregs.geom(rs, ab))
+        self.map_write(cregs.UPDATE, cregs.update(k, learn))
+        self.map_write(cregs.OFFSET, q610(offset))
+        self.map_write(cregs.IRQ_ENABLE, cregs.IRQ_MASK)
+        self.map_write(cregs.CTRL, cregs.CTRL_ENABLE)
+        self.label = self.case.sync("m")
+
+    def detector(self, cmap_mode, m=None, length=None):
+        word = regs.det_cfg(regs.CA, regs.FORWARD, 2, self.n) | (cmap_mode << 30)
+        c = self.case
+        if hasattr(self, "label"):
+            self.sync()
+        c.model.poll_commit_done()
+        assert c.model.write(regs.DET_CFG, word) == 0
+        for addr, value in sorted(offsets().items()):
+            assert c.model.write(addr, value) == 0
+        if m is not None:
+            assert c.model.write(regs.INTEG, m) == 0
+            self.m = m
+        if length is not None:
+            assert c.model.write(regs.SWEEP_LEN, length) == 0
+            self.length = length
+        c.ctrl(enable=1, commit=True)
+
+    def map_write(self, addr, data, label=None):
+        self.items.write(label if label is not None else getattr(self, "label", "0"), addr, data)
+
+    def sync(self):
+        self.label = self.case.sync("m")
+        return self.label
+
+    def after(self, seq):
+        """A label reached once group seq has been decided."""
+        self.case.wait_both(seq)
+        return self.sync()
+
+    @property
+    def seq(self):
+        return len(self.case.model.completed) + (self.case.model.group is not None)
+
+    def azim(self, bin_index):
+        return (bin_index << (16 - self.ab)) & 0xFFFF
+
+    def group(self, bin_index, scan, short=None, no_trig=False, length=None):
+        sweeps = []
+        for sweep in range(self.m):
+            i, q = self.scene.sweep(bin_index, scan, length or self.length)
+            if short is not None and sweep == 0:
+                i, q = i[:short], q[:short]
+            sweeps.append((i, q))
+        trig = None if no_trig else "pulse"
+        self.case.group(sweeps, azim=self.azim(bin_index), trig=trig)
+
+    def rotate(self, scans, bins, step=1, first_scan=0):
+        for scan in range(first_scan, first_scan + scans):
+            for b in range(0, bins, step):
+                self.group(b % (1 << self.ab), scan)
+
+    def save(self, folder):
+        self.case.write(folder)
+        self.items.save(os.path.join(folder, "cmap.txt"))
+        write_groups(self.case, os.path.join(folder, "cmap_groups.txt"))
+
+
+def write_groups(case, path):
+    with open(path, "w") as f:
+        for g in case.model.completed:
+            dset = g.tag.snapshot if g.tag is not None else g.dset.regs
+            mode = (dset[regs.DET_CFG] >> 30) & 3
+            short = int(bool(g.flags & regs.FLAG_SHORT))
+            lost = int(bool(g.flags & (regs.FLAG_NO_TRIG | regs.FLAG_OVERRUN)))
+            f.write("%d %d %d %04x %d %d %d\n" % (g.seq, g.length, g.m, g.azim, short, lost, mode))
+
+
+# -----------------------------------------------------------------------------
+# Cases
+# -----------------------------------------------------------------------------
+def land_scene(c):
+    c.scene.land((2, 6), (20, 40), 30).point(9, 50, 35).land((14, 16), (0, 12), 25)
+    return c
+
+
+def cmap_land_point(seed):
+    c = land_scene(MapCase("cmap_land_point", seed, cmap_mode=1))
+    c.rotate(6, 16)
+    return c
+
+
+def cmap_moving_targets(seed):
+    c = land_scene(MapCase("cmap_moving_targets", seed, cmap_mode=2))
+    c.scene.target(3, 8, 5, 28).target(7, 60, -6, 25).target(12, 30, 3, 22)
+    c.rotate(6, 16)
+    return c
+
+
+def cmap_buoy_rs2(seed):
+    c = MapCase("cmap_buoy_rs2", seed, cmap_mode=1, rs=2)
+    c.scene.point(5, 50, 30).point(6, 50, 30).target(5, 53, 4, 25).target(6, 45, -4, 25)
+    c.rotate(6, 16)
+    return c
+
+
+def sector(c, scans, lo, hi):
+    for scan in range(scans):
+        bins = list(range(lo, hi + 1))
+        for b in (bins if scan % 2 == 0 else bins[::-1]):
+            c.group(b, scan)
+
+
+def cmap_sector_scan(seed):
+    c = land_scene(MapCase("cmap_sector_scan", seed))
+    sector(c, 8, 1, 6)
+    return c
+
+
+def cmap_sector_slow(seed):
+    c = land_scene(MapCase("cmap_sector_slow", seed, memory=(800, 3000, 60)))
+    sector(c, 8, 1, 6)
+    return c
+
+
+def cmap_staring(seed):
+    c = land_scene(MapCase("cmap_staring", seed, k=3, learn=2))
+    c.rotate(1, 16)
+    for group in range(300):
+        c.group(3, 1 + group // 50)
+    c.rotate(2, 16, first_scan=8)
+    return c
+
+
+def cmap_enable_toggle(seed):
+    c = land_scene(MapCase("cmap_enable_toggle", seed))
+    c.rotate(2, 16)
+    for repeat in range(3):
+        c.group(4, 2)
+        label = c.after(c.seq - 1)
+        c.map_write(cregs.CTRL, 0, label)
+        c.map_write(cregs.CTRL, cregs.CTRL_ENABLE, label)
+        c.group(4, 2)
+        c.group(4, 2)
+    c.rotate(2, 16, first_scan=3)
+    return c
+
+
+def cmap_stagger(seed):
+    c = land_scene(MapCase("cmap_stagger", seed))
+    front = FrontEnd(c.case, [1300, 1700, 1500, 2100], 40)
+    for scan in range(5):
+        for b in range(16):
+            i, q = c.scene.sweep(b, scan)
+            front.sweep(i, q, c.azim(b))
+    return c
+
+
+def cmap_clear_geom(seed):
+    c = land_scene(MapCase("cmap_clear_geom", seed))
+    c.rotate(3, 16)
+    for b in range(8):
+        c.group(b, 3)
+    c.map_write(cregs.CTRL, cregs.CTRL_ENABLE | cregs.CTRL_CLEAR, c.after(c.seq - 1))
+    c.rotate(1, 16, first_scan=4)
+    for b in range(5):
+        c.group(b, 5)
+    c.map_write(cregs.GEOM, cregs.geom(1, 4), c.sync())
+    for b in range(5, 16):
+        c.group(b, 5)
+    c.rotate(2, 16, first_scan=6)
+    c.map_write(cregs.BASE, BASE + 0x40000, c.sync())
+    c.rotate(2, 16, first_scan=8)
+    return c
+
+
+def cmap_change_m(seed):
+    c = land_scene(MapCase("cmap_change_m", seed, cmap_mode=2))
+    c.rotate(3, 16)
+    for b in range(7):
+        c.group(b, 3)
+    c.detector(2, m=2)
+    c.sync()
+    c.rotate(3, 16, first_scan=4)
+    return c
+
+
+def cmap_change_l(seed):
+    c = land_scene(MapCase("cmap_change_l", seed))
+    c.rotate(3, 16)
+    for b in range(9):
+        c.group(b, 3)
+    c.detector(1, length=72)
+    c.sync()
+    c.scene.length = 72
+    c.rotate(3, 16, first_scan=4)
+    return c
+
+
+def cmap_short_sweeps(seed):
+    c = land_scene(MapCase("cmap_short_sweeps", seed, cmap_mode=2, m=2))
+    c.rotate(3, 16)
+    for scan in range(3, 6):
+        for b in range(16):
+            c.group(b, scan, short=30 if b in (3, 4) else None, no_trig=(b == 9 and scan == 4))
+    return c
+
+
+def cmap_oversize(seed):
+    c = MapCase("cmap_oversize", seed)
+    c.scene.land((0, 4), (10, 30), 30)
+    c.rotate(2, 4)
+    c.detector(1, length=1032)
+    c.sync()
+    c.scene.length = 1032
+    c.group(1, 2)
+    c.group(2, 2)
+    c.detector(1, length=LENGTH)
+    c.sync()
+    c.scene.length = LENGTH
+    c.rotate(3, 4, first_scan=3)
+    return c
+
+
+def cmap_read_error(seed):
+    c = land_scene(MapCase("cmap_read_error", seed))
+    c.items.read_error(3, 2)
+    c.items.read_error(9, 3, beat=0)
+    c.rotate(7, 16)
+    return c
+
+
+def cmap_write_error(seed):
+    c = land_scene(MapCase("cmap_write_error", seed))
+    c.items.write_error(4, 1)
+    c.items.write_error(9, 2, burst=0)
+    c.rotate(6, 16)
+    return c
+
+
+def cmap_learn_k7(seed):
+    c = land_scene(MapCase("cmap_learn_k7", seed, k=7, learn=12, cmap_mode=2))
+    c.rotate(20, 16, step=4)
+    return c
+
+
+def cmap_mode0(seed):
+    c = land_scene(MapCase("cmap_mode0", seed, cmap_mode=0))
+    c.scene.target(3, 8, 5, 28)
+    c.rotate(5, 16)
+    return c
+
+
+def cmap_ab10(seed):
+    c = MapCase("cmap_ab10", seed, ab=10, rs=2, learn=1)
+    c.scene.land((100, 140), (10, 30), 30).point(1020, 40, 30)
+    for scan in range(3):
+        for b in list(range(96, 144, 3)) + [1017, 1020, 1023, 2, 5]:
+            c.group(b, scan)
+    return c
+
+
+def cmap_k0(seed):
+    c = land_scene(MapCase("cmap_k0", seed, k=0, learn=1))
+    c.scene.target(4, 10, 4, 25)
+    c.rotate(5, 16)
+    return c
+
+
+def cmap_wrap(seed):
+    c = land_scene(MapCase("cmap_wrap", seed))
+    for scan in range(6):
+        for b in (12, 13, 14, 15, 0, 1, 2, 3):
+            c.group(b, scan)
+    return c
+
+
+def cmap_step2(seed):
+    c = land_scene(MapCase("cmap_step2", seed))
+    c.rotate(6, 16, step=2)
+    return c
+
+
+def cmap_slow_memory(seed):
+    c = land_scene(MapCase("cmap_slow_memory", seed, memory=(1000, 4000, 30)))
+    c.rotate(5, 16)
+    return c
+
+
+def cmap_reset_burst(seed):
+    c = land_scene(MapCase("cmap_reset_burst", seed))
+    c.rotate(2, 16)
+    for b in range(6):
+        c.group(b, 2)
+    label = c.after(c.seq - 2)
+    c.items.reset(label, 3)
+    c.map_write(cregs.GEOM, cregs.geom(0, 4), label)
+    c.map_write(cregs.UPDATE, cregs.update(1, 2), label)
+    c.map_write(cregs.OFFSET, q610(2.0), label)
+    c.map_write(cregs.CTRL, cregs.CTRL_ENABLE, label)
+    for b in range(6, 16):
+        c.group(b, 2)
+    c.rotate(3, 16, first_scan=3)
+    return c
+
+
+def cmap_random_init(seed):
+    c = land_scene(MapCase("cmap_random_init", seed))
+    c.items.lines.append("OPT random_init 1")
+    c.rotate(4, 16)
+    return c
+
+
+def cmap_two_instances(seed):
+    lanes = []
+    for index, (rs, ab, k, mode) in enumerate(((0, 4, 1, 1), (2, 5, 3, 2))):
+        lane = Case("cmap_two_instances", seed + index, sink_ready_pct=100, watchdog=400000)
+        c = land_scene(MapCase("cmap_two_instances", seed + index, cmap_mode=mode, rs=rs,
+                               ab=ab, k=k, base=BASE + 0x80000 * index, case=lane))
+        lanes.append(c)
+    a, b = lanes
+    a.rotate(2, 16)
+    b.rotate(2, 32, step=2)
+    for bin_index in range(6):
+        a.group(bin_index, 2)
+    label = a.after(a.seq - 2)
+    a.items.reset(label, 4)
+    a.map_write(cregs.GEOM, cregs.geom(0, 4), label)
+    a.map_write(cregs.UPDATE, cregs.update(1, 2), label)
+    a.map_write(cregs.OFFSET, q610(2.0), label)
+    a.map_write(cregs.CTRL, cregs.CTRL_ENABLE, label)
+    for bin_index in range(6, 16):
+        a.group(bin_index, 2)
+    a.rotate(2, 16, first_scan=3)
+    b.rotate(3, 32, step=2, first_scan=2)
+    return Pair("cmap_two_instances", lanes)
+
+
+class Pair:
+    def __init__(self, name, lanes):
+        self.name = name
+        self.lanes = lanes
+
+    def save(self, folder):
+        Instances(self.name, [lane.case for lane in self.lanes]).write(folder)
+        for index, lane in enumerate(self.lanes):
+            lane.items.save(os.path.join(folder, "cmap%d.txt" % index))
+            write_groups(lane.case, os.path.join(folder, "cmap_groups%d.txt" % index))
+
+
+CASES = {
+    "cmap_land_point": (cmap_land_point, 101),
+    "cmap_moving_targets": (cmap_moving_targets, 102),
+    "cmap_buoy_rs2": (cmap_buoy_rs2, 103),
+    "cmap_sector_scan": (cmap_sector_scan, 104),
+    "cmap_sector_slow": (cmap_sector_slow, 105),
+    "cmap_staring": (cmap_staring, 106),
+    "cmap_enable_toggle": (cmap_enable_toggle, 107),
+    "cmap_stagger": (cmap_stagger, 108),
+    "cmap_clear_geom": (cmap_clear_geom, 109),
+    "cmap_change_m": (cmap_change_m, 110),
+    "cmap_change_l": (cmap_change_l, 111),
+    "cmap_short_sweeps": (cmap_short_sweeps, 112),
+    "cmap_oversize": (cmap_oversize, 113),
+    "cmap_read_error": (cmap_read_error, 114),
+    "cmap_write_error": (cmap_write_error, 115),
+    "cmap_learn_k7": (cmap_learn_k7, 116),
+    "cmap_mode0": (cmap_mode0, 117),
+    "cmap_ab10": (cmap_ab10, 118),
+    "cmap_k0": (cmap_k0, 119),
+    "cmap_wrap": (cmap_wrap, 120),
+    "cmap_step2": (cmap_step2, 121),
+    "cmap_slow_memory": (cmap_slow_memory, 122),
+    "cmap_reset_burst": (cmap_reset_burst, 123),
+    "cmap_random_init": (cmap_random_init, 124),
+    "cmap_two_instances": (cmap_two_instances, 125),
+}
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description="Write clutter map case folders.")
+    parser.add_argument("cases", nargs="*", help="case names, all when none")
+    parser.add_argument("--out", default="build/cmap_cases")
+    parser.add_argument("--list", action="store_true")
+    args = parser.parse_args(argv)
+    if args.list:
+        print("\n".join(CASES))
+        return 0
+    for name in args.cases or CASES:
+        if name not in CASES:
+            print("unknown case %s" % name, file=sys.stderr)
+            return 1
+        builder, seed = CASES[name]
+        builder(seed).save(os.path.join(args.out, name))
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
