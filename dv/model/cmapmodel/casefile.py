@@ -50,7 +50,7 @@ LOG_FIELDS = {
     "M": "ddx",
     "G": "dddddd",
     "V": "dddd",
-    "D": "dddddxx",
+    "D": "ddddxx",
     "R": "xxx",
     "E": "dsdd",
     "X": "d",

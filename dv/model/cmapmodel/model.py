@@ -76,8 +76,10 @@ class CmapModel:
     then computes every row, return and memory word, and the counters.
     """
 
-    def __init__(self, name="cmap"):
+    def __init__(self, name="cmap", auto_visits=False):
         self.name = name
+        self.auto_visits = auto_visits
+        self.now = 0
         self.errors = []
         self.visits = []
         self.groups = []
@@ -149,6 +151,7 @@ class CmapModel:
 
     def advance(self, cycle):
         """Act on the end of the open group before the events of cycle."""
+        self.now = cycle
         if self.open is None or self.open_until is None or self.open_until >= cycle:
             return
         if self.drop_due:
@@ -175,6 +178,8 @@ class CmapModel:
         elif visit.accumulated:
             visit.end = "update"
             self.expect_probes.append(visit)
+            if self.auto_visits:
+                self.visit_probe(self.now, visit.bin, visit.accumulated, 0)
         else:
             visit.end = "none"
 
