@@ -30,6 +30,7 @@ include dv/plx/plx.mk
 include dv/coverage/coverage.mk
 -include dv/formal/formal.mk
 include dv/stats/stats.mk
+-include dv/cmap/stats.mk
 include dv/plx/unit/in/in.mk
 include dv/plx/unit/run/run.mk
 include dv/plx/unit/asc/asc.mk
