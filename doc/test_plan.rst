@@ -1284,3 +1284,209 @@ chain_held_link, held  7      364 of 657  285        17         4          8    
 
 The chained runs with the link held are not part of ``make coverage-plx``,
 which runs every chained case with the link free.
+
+10 Clutter map
+==============
+
+10.1 Method
+-----------
+
+The clutter map is tested in a chained testbench, ``pk_cfar`` feeding
+``pk_cmap`` through the tap and the return, with ``pk_cmap``'s AXI4 master on
+a memory model that randomizes ready on every channel and the response
+latency, injects error responses and checks every rule of the protocol.
+Each case is written by ``dv/model/gen_cmap_case.py`` into ``build/`` and is
+played by the testbench, which writes a log. ``dv/cmap/cmap_check.py`` reads
+the case and the log and replays the log through the clutter map model
+(``dv/model/cmapmodel``) and the detector's expected decisions. It checks
+every tap level, every return, every decision and record, the counters and
+the final memory image bit for bit, prints ``TB FAIL`` lines and exits 1 on
+any difference or unreadable line, and prints ``TB PASS <case>`` otherwise.
+
+The model is given which groups were mapped and accumulated and which
+visits had read errors, because these depend on memory timing. From them it
+computes every row, every return and every word written. It also checks the
+rules that need no timing: a group whose row has count 0 is mapped, a
+mapped group is followed by mapped groups in its visit, no group is mapped
+from a row read with an error, and flagged and oversize groups are never
+accumulated. The rule that a group is unmapped only when its row was not
+complete at its first cell is checked in SystemVerilog by a bound checker.
+
+10.2 Case files
+---------------
+
+A case folder holds the detector's case files and ``cmap_groups.txt``, one
+line per group with its sequence number, L, M, azimuth tag, short and lost
+flags and CMAP_MODE. ``cmap.txt`` holds one item per line, as given in the
+table below. In a case with two instances each instance has its own files
+with the suffix 0 or 1, and MEM sits in ``cmap0.txt``.
+
+========================================  =====================================================
+Item                                      Meaning
+========================================  =====================================================
+CW <label> <addr> <data>                  APB write to ``pk_cmap`` when the detector host
+                                          reaches barrier <label>, or at the start for 0.
+                                          Writes that follow an RST at the same label are
+                                          issued from the first cycle after that reset ends.
+MEM <lat_min> <lat_max> <ready> <seed>    Memory latency in cycles and ready percentage
+RERR <bin> <n> [<beat>]                   Error response on beat <beat> (default 0) of the
+                                          n-th row read of <bin>, counted from 0
+WERR <bin> <n> [<burst>]                  Error response on burst <burst> (default 0) of the
+                                          n-th row write of <bin>
+RST <label> <hold>                        Reset ``pk_cmap`` and its memory port for <hold>
+                                          cycles when <label> is reached
+OPT random_init 1                         Run from random initial state
+========================================  =====================================================
+
+10.3 Log
+--------
+
+The testbench writes one event per line, in the formats given in the table
+below. Numbers are decimal unless marked hex. In a case with two instances
+every line but Z starts with I0 or I1.
+
+==========================================================  =========================================
+Line                                                        Event
+==========================================================  =========================================
+T <cycle> <seq> <range> <level hex>                         Tap beat
+M <cycle> <valid> <threshold hex>                           Return, for every tap beat 6 cycles
+                                                            later and for every other cycle with
+                                                            ``map_valid`` high
+G <cycle> <seq> <bin> <mapped> <valid> <acc>                Group probe, for every group seen out of
+                                                            reset, accepted or not
+V <cycle> <bin> <groups> <read_err>                         Visit probe
+W <cycle> <addr hex> <data hex> <pslverr>                   APB write to ``pk_cmap`` in its access
+                                                            cycle
+D <cycle> <seq> <range> <hit> <level hex> <threshold hex>   Decision port
+R <beat0 hex> <beat1 hex> <beat2 hex>                       Record on the report stream
+E <cycle> <R|W> <bin> <resp>                                Error response given, at its handshake
+X <cycle>                                                   ``pk_cmap`` reset asserted
+C <name> <value>                                            Counter read once the memory is idle
+Z <addr hex> <data hex>                                     Final memory word, for every word that
+                                                            the map wrote
+==========================================================  =========================================
+
+The checker replays the events of one cycle in the order X, T of a first
+cell, W, V and E. A write error is applied to the count table at its E line,
+so write errors are injected on rows whose bin is not visited again within
+the memory's latency.
+
+10.4 Cases
+----------
+
+The cases are listed in the table below. Unless stated, L = 64, M = 1,
+N = 16 in CA mode, RS = 0, AB = 4, K = 1, LEARN = 2, OFFSET = 2.0, one group
+per bin, 16 bins per scan, CMAP_MODE 1 and a memory of 4 to 40 cycles with
+ready always high.
+
+====================  ============================================================================
+Case                  Stimulus
+====================  ============================================================================
+cmap_land_point       Land patches and a point return learned over 6 scans
+cmap_moving_targets   As cmap_land_point in CMAP_MODE 2, with three targets moving 3 to 6 cells a
+                      scan
+cmap_buoy_rs2         RS = 2, points in one range cell of a map cell, targets moving beside them
+cmap_sector_scan      Sector scan over bins 1 to 6 with a reversal at each end
+cmap_sector_slow      As cmap_sector_scan with a memory of 800 to 3,000 cycles, ready 60%
+cmap_staring          300 groups in one bin (past VISIT_MAX), K = 3
+cmap_enable_toggle    ENABLE cleared and set between two groups of one bin, three times
+cmap_stagger          Staggered repetition intervals of 1,300 to 2,100 cycles
+cmap_clear_geom       CLEAR mid-scan, then RS changed mid-scan, then BASE changed
+cmap_change_m         M changed from 1 to 2 mid-scan, CMAP_MODE 2
+cmap_change_l         L changed from 64 to 72 mid-scan
+cmap_short_sweeps     M = 2, short sweeps in land bins and a sweep without trigger, CMAP_MODE 2
+cmap_oversize         Two groups at L = 1,032 (1,032 map cells) between groups at L = 64
+cmap_read_error       Read errors on the third read of bin 3 and on beat 0 of the fourth of bin 9
+cmap_write_error      Write errors on the second write of bin 4 and the third of bin 9
+cmap_learn_k7         K = 7, LEARN = 12, CMAP_MODE 2, 20 scans of 4 bins from a cleared map
+cmap_mode0            CMAP_MODE 0 with a moving target
+cmap_ab10             AB = 10, RS = 2, LEARN 1, bins 96 to 141 in steps of 3 and across the wrap
+cmap_k0               K = 0, LEARN 1, a moving target
+cmap_wrap             Scans across azimuth 0 (bins 12 to 15 and 0 to 3)
+cmap_step2            Bin steps of two
+cmap_slow_memory      Memory of 1,000 to 4,000 cycles, ready 30%
+cmap_reset_burst      ``pk_cmap`` reset mid-scan, reconfigured from the first cycle after it
+cmap_random_init      As cmap_land_point from random initial state
+cmap_two_instances    Two instances on one memory (RS 0 and AB 4, RS 2 and AB 5), the first
+                      reset mid-scan while the second runs
+====================  ============================================================================
+
+``cmap_reset_burst`` and ``cmap_two_instances`` reset the block at a
+barrier, so the reset falls in a burst only by chance. An item that places
+the reset on a chosen write burst is still to be added.
+
+10.5 Cover points
+-----------------
+
+The cover points planned are given in the table below, each with the case
+that must reach it. The bound SystemVerilog checker is to carry them with
+the prefix ``c_cmap_``, and the clutter map checker does not count them
+yet.
+
+=====================  =====================  ==============================================
+Cover point            Case                   Event
+=====================  =====================  ==============================================
+prefetch_hit           cmap_land_point        A visit mapped from its first group
+on_demand              cmap_sector_scan       First group of a visit unmapped, later mapped
+pending_takeover       cmap_staring           Visit started in a pending row
+visit_max              cmap_staring           Visit ended after 255 groups
+enable_toggle          cmap_enable_toggle     Visit ended by ENABLE with no group open
+clear_drop             cmap_clear_geom        Visit dropped by CLEAR
+geometry_drop          cmap_change_m          Visit dropped by a change of M
+oversize               cmap_oversize          Oversize group
+flagged                cmap_short_sweeps      Flagged group mapped and not accumulated
+acc_held               cmap_slow_memory       Group not accumulated, accumulator held
+read_error             cmap_read_error        Visit with a read error updated as count 0
+write_error            cmap_write_error       Count set to 0 by a write error
+count_saturated        cmap_staring           Update from count 255
+reset_mid_burst        cmap_reset_burst       Reset with a write burst outstanding
+threshold_saturated    cmap_land_point        Return of 0xFFFF
+map_used               cmap_land_point        Decision with the MAP bit set
+=====================  =====================  ==============================================
+
+10.6 Formal properties
+----------------------
+
+The properties planned for the clutter map's proofs are given in the table
+below. Each is also written as concurrent SVA and runs in simulation.
+
+==============================  ==============================================================
+Property                        Statement
+==============================  ==============================================================
+AXI valid held                  Every valid stays high with a stable payload until its
+                                handshake
+AXI bursts                      INCR, size 3, at most 16 beats, no 4 KiB crossing, WLAST on
+                                the last beat only, all strobes set
+AXI outstanding                 At most 4 read and 4 write bursts outstanding
+AXI reset                       No valid during reset and the two cycles after
+Read after write                No row read is issued while a write of the same row has no
+                                response
+Buffer ownership                Each row buffer has exactly one role, and the cell path, the
+                                prefetch and the update never use the same buffer
+Accumulator ownership           An accumulator is used by one visit at a time and is zero when
+                                a visit takes it
+Fixed return latency            Every tap beat is answered exactly 6 cycles later, and
+                                ``map_valid`` is low in every other cycle
+Whole groups                    The return is valid for every cell of a group or for none
+==============================  ==============================================================
+
+10.7 Statistics
+---------------
+
+``make stats-cmap`` runs the model alone in map-only mode on lognormal
+clutter at RS = 0, after convergence, and compares the false-alarm rate with
+the closed form of the clutter map interface specification (Section 13).
+The standard error is taken over the map cells, which are independent,
+because the scans of one map cell share its mean. The results are given in
+the table below.
+
+=====  ==  =====  ======  =======  ========  ===========  ==============
+K      g   sigma  OFFSET  Cells    Measured  Closed form  Standard error
+=====  ==  =====  ======  =======  ========  ===========  ==============
+3      2   0.7    2.0     393,216  0.02563   0.02569      0.00024
+0      1   0.355  1.5     196,608  0.01930   0.01918      0.00031
+7      2   0.7    2.0     98,304   0.02362   0.02394      0.00048
+=====  ==  =====  ======  =======  ========  ===========  ==============
+
+Every point falls within three standard errors. The chained cases have not
+yet run, because the testbench and the RTL are not yet merged.
