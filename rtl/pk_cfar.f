@@ -11,6 +11,7 @@ rtl/ing/pk_ing.v
 rtl/win/pk_log2_tab.v
 rtl/win/pk_log2.v
 rtl/win/pk_win.v
+rtl/win/pk_win_tap.v
 rtl/rank/pk_sorter.v
 rtl/rank/pk_rank_sum.v
 rtl/rank/pk_rank.v

@@ -43,6 +43,23 @@ module pk_cfar #(
     output wire        dec_last,
     output wire [15:0] dec_seq,
 
+    // clutter map tap
+    output wire        tap_valid,
+    output wire [11:0] tap_range,
+    output wire [15:0] tap_level,
+    output wire        tap_first,
+    output wire        tap_last,
+    output wire [12:0] tap_len,
+    output wire [ 4:0] tap_m,
+    output wire [15:0] tap_azim,
+    output wire [15:0] tap_seq,
+    output wire        tap_short,
+    output wire        tap_lost,
+
+    // clutter map return
+    input wire        map_valid,
+    input wire [15:0] map_threshold,
+
     // reports
     output wire        m_axis_tvalid,
     input  wire        m_axis_tready,
@@ -53,6 +70,7 @@ module pk_cfar #(
 );
 
   `include "pk_defs.vh"
+  `include "pk_cmap_link.vh"
 
   // -------------------------------------------------------------------------
   // Derived sizes
@@ -91,6 +109,7 @@ module pk_cfar #(
   wire [        PK_N_W-1:0] csr_p;
   wire [        PK_N_W-1:0] csr_kos;
   wire [        PK_G_W-1:0] csr_g;
+  wire [PK_CMAP_MODE_W-1:0] csr_cmap_mode;
 
   wire [      PK_LVL_W-1:0] csr_off_ca_full;
   wire [      PK_LVL_W-1:0] csr_off_go_full;
@@ -117,11 +136,11 @@ module pk_cfar #(
   // -------------------------------------------------------------------------
   wire                      ing_desc_valid;
   wire [      PK_LEN_W-1:0] ing_desc_len;
-  // bank and M of the ready group, read only by the bound checkers
+  // bank of the ready group, read only by the bound checkers
   /* verilator lint_off UNUSEDSIGNAL */
   wire                      ing_desc_bank;
-  wire [        PK_M_W-1:0] ing_desc_m;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire [        PK_M_W-1:0] ing_desc_m;
   wire [     PK_TIME_W-1:0] ing_desc_time;
   wire [       PK_AZ_W-1:0] ing_desc_azim;
   wire [      PK_SEQ_W-1:0] ing_desc_seq;
@@ -212,6 +231,7 @@ module pk_cfar #(
   wire [    PK_DEPTH_W-1:0] thr_dec_depth;
   wire                      thr_dec_first;
   wire                      thr_dec_last;
+  wire                      thr_dec_map;
 
   // -------------------------------------------------------------------------
   // Report outputs
@@ -311,6 +331,36 @@ module pk_cfar #(
       .win_cut_last      (win_cut_last),
       .win_lead_use      (win_lead_use),
       .win_lag_use       (win_lag_use)
+  );
+
+  // -------------------------------------------------------------------------
+  // Clutter map tap
+  // -------------------------------------------------------------------------
+  pk_win_tap u_tap (
+      .clk           (clk),
+      .rst_n         (rst_sync_n),
+      .win_take      (win_take),
+      .ing_desc_len  (ing_desc_len),
+      .ing_desc_m    (ing_desc_m),
+      .ing_desc_azim (ing_desc_azim),
+      .ing_desc_seq  (ing_desc_seq),
+      .ing_desc_flags(ing_desc_flags),
+      .win_upd_slot  (win_upd_slot),
+      .win_cut_range (win_cut_range),
+      .win_cut_level (win_cut_level),
+      .win_cut_first (win_cut_first),
+      .win_cut_last  (win_cut_last),
+      .tap_valid     (tap_valid),
+      .tap_range     (tap_range),
+      .tap_level     (tap_level),
+      .tap_first     (tap_first),
+      .tap_last      (tap_last),
+      .tap_len       (tap_len),
+      .tap_m         (tap_m),
+      .tap_azim      (tap_azim),
+      .tap_seq       (tap_seq),
+      .tap_short     (tap_short),
+      .tap_lost      (tap_lost)
   );
 
   // -------------------------------------------------------------------------
@@ -432,6 +482,7 @@ module pk_cfar #(
       .clk                 (clk),
       .rst_n               (rst_sync_n),
       .csr_mode            (csr_mode),
+      .csr_cmap_mode       (csr_cmap_mode),
       .csr_kos             (csr_kos),
       .csr_off_ca_full     (csr_off_ca_full),
       .csr_off_go_full     (csr_off_go_full),
@@ -467,6 +518,8 @@ module pk_cfar #(
       .exc_valid           (exc_valid),
       .exc_threshold       (exc_threshold),
       .exc_kept            (exc_kept),
+      .map_valid           (map_valid),
+      .map_threshold       (map_threshold),
       .thr_dec_valid       (thr_dec_valid),
       .thr_dec_hit         (thr_dec_hit),
       .thr_dec_range       (thr_dec_range),
@@ -474,7 +527,8 @@ module pk_cfar #(
       .thr_dec_threshold   (thr_dec_threshold),
       .thr_dec_depth       (thr_dec_depth),
       .thr_dec_first       (thr_dec_first),
-      .thr_dec_last        (thr_dec_last)
+      .thr_dec_last        (thr_dec_last),
+      .thr_dec_map         (thr_dec_map)
   );
 
   // -------------------------------------------------------------------------
@@ -501,6 +555,7 @@ module pk_cfar #(
       .thr_dec_depth    (thr_dec_depth),
       .thr_dec_first    (thr_dec_first),
       .thr_dec_last     (thr_dec_last),
+      .thr_dec_map      (thr_dec_map),
       .dec_valid        (dec_valid),
       .dec_hit          (dec_hit),
       .dec_range        (dec_range),
@@ -561,6 +616,7 @@ module pk_cfar #(
       .csr_p             (csr_p),
       .csr_kos           (csr_kos),
       .csr_g             (csr_g),
+      .csr_cmap_mode     (csr_cmap_mode),
       .csr_off_ca_full   (csr_off_ca_full),
       .csr_off_go_full   (csr_off_go_full),
       .csr_off_so_full   (csr_off_so_full),

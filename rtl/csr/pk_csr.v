@@ -31,6 +31,7 @@ module pk_csr #(
     csr_p,
     csr_kos,
     csr_g,
+    csr_cmap_mode,
     csr_off_ca_full,
     csr_off_go_full,
     csr_off_so_full,
@@ -77,6 +78,7 @@ module pk_csr #(
   /* verilator lint_off UNUSEDPARAM */
   `include "pk_defs.vh"
   `include "pk_regs.vh"
+  `include "pk_cmap_link.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   // ---------------------------------------------------------------------------
@@ -123,6 +125,7 @@ module pk_csr #(
   output wire [PK_N_W-1:0] csr_p;
   output wire [PK_N_W-1:0] csr_kos;
   output wire [PK_G_W-1:0] csr_g;
+  output wire [PK_CMAP_MODE_W-1:0] csr_cmap_mode;
   output wire [SCALAR_W-1:0] csr_off_ca_full;
   output wire [SCALAR_W-1:0] csr_off_go_full;
   output wire [SCALAR_W-1:0] csr_off_so_full;
@@ -189,6 +192,7 @@ module pk_csr #(
   wire [PK_N_W-1:0] sh_p;
   wire [PK_N_W-1:0] sh_kos;
   wire [PK_M_W-1:0] sh_m;
+  wire [PK_CMAP_MODE_W-1:0] sh_cmap_mode;
   wire [SCALARS*SCALAR_W-1:0] sh_scalars;
   wire [PK_IRQ_W-1:0] irq_status;
   wire [PK_IRQ_W-1:0] irq_enable;
@@ -248,12 +252,14 @@ module pk_csr #(
       .sh_p           (sh_p),
       .sh_kos         (sh_kos),
       .sh_m           (sh_m),
+      .sh_cmap_mode   (sh_cmap_mode),
       .csr_mode       (csr_mode),
       .csr_dir        (csr_dir),
       .csr_g          (csr_g),
       .csr_n          (csr_n),
       .csr_p          (csr_p),
       .csr_kos        (csr_kos),
+      .csr_cmap_mode  (csr_cmap_mode),
       .csr_ing_m      (csr_ing_m),
       .sh_scalars     (sh_scalars),
       .irq_status     (irq_status),
@@ -318,6 +324,7 @@ module pk_csr #(
       .sh_p              (sh_p),
       .sh_kos            (sh_kos),
       .sh_m              (sh_m),
+      .sh_cmap_mode      (sh_cmap_mode),
       .sh_scalars        (sh_scalars),
       .csr_mode          (csr_mode),
       .csr_dir           (csr_dir),
@@ -325,6 +332,7 @@ module pk_csr #(
       .csr_p             (csr_p),
       .csr_kos           (csr_kos),
       .csr_g             (csr_g),
+      .csr_cmap_mode     (csr_cmap_mode),
       .csr_ing_m         (csr_ing_m),
       .csr_ing_tag       (csr_ing_tag),
       .csr_off_ca_full   (csr_off_ca_full),

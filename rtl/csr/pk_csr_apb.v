@@ -43,12 +43,14 @@ module pk_csr_apb #(
     sh_p,
     sh_kos,
     sh_m,
+    sh_cmap_mode,
     csr_mode,
     csr_dir,
     csr_g,
     csr_n,
     csr_p,
     csr_kos,
+    csr_cmap_mode,
     csr_ing_m,
     sh_scalars,
     irq_status,
@@ -81,6 +83,7 @@ module pk_csr_apb #(
   /* verilator lint_off UNUSEDPARAM */
   `include "pk_defs.vh"
   `include "pk_regs.vh"
+  `include "pk_cmap_link.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   // ---------------------------------------------------------------------------
@@ -169,12 +172,14 @@ module pk_csr_apb #(
   input wire [PK_N_W-1:0] sh_p;
   input wire [PK_N_W-1:0] sh_kos;
   input wire [PK_M_W-1:0] sh_m;
+  input wire [PK_CMAP_MODE_W-1:0] sh_cmap_mode;
   input wire [PK_MODE_W-1:0] csr_mode;
   input wire csr_dir;
   input wire [PK_G_W-1:0] csr_g;
   input wire [PK_N_W-1:0] csr_n;
   input wire [PK_N_W-1:0] csr_p;
   input wire [PK_N_W-1:0] csr_kos;
+  input wire [PK_CMAP_MODE_W-1:0] csr_cmap_mode;
   input wire [PK_M_W-1:0] csr_ing_m;
   input wire [SCALARS*SCALAR_W-1:0] sh_scalars;
   input wire [PK_IRQ_W-1:0] irq_status;
@@ -296,13 +301,14 @@ module pk_csr_apb #(
   wire [PK_N_W-1:0] wr_n = pwdata[PK_CFG_N_LSB+:PK_N_W];
   wire [PK_N_W-1:0] wr_p = pwdata[PK_CFG_P_LSB+:PK_N_W];
   wire [PK_N_W-1:0] wr_kos = pwdata[PK_CFG_KOS_LSB+:PK_N_W];
+  wire [PK_CMAP_MODE_W-1:0] wr_cmap = pwdata[PK_CFG_CMAP_LSB+:PK_CMAP_MODE_W];
   wire [PK_N_W-1:0] wr_half = {1'b0, wr_n[PK_N_W-1:1]};
   wire [PK_M_W-1:0] wr_m = pwdata[PK_M_W-1:0];
   wire [PK_LEN_W-1:0] wr_len = pwdata[PK_LEN_W-1:0];
 
   wire cfg_legal = (wr_mode <= PK_MODE_EXC) && (wr_g <= PK_G_MAX) && !wr_n[0] &&
       (wr_n >= N_MIN) && (wr_n <= N_MAX) && (wr_p >= wr_half) && (wr_p <= wr_n - 6'd4) &&
-      (wr_kos >= wr_half) && (wr_kos <= wr_n);
+      (wr_kos >= wr_half) && (wr_kos <= wr_n) && (wr_cmap <= PK_CMAP_MODE_MAP);
   wire integ_legal = (wr_m != 0) && (wr_m <= M_MAX);
   wire len_legal = (wr_len >= LEN_MIN) && (wr_len <= LEN_MAX);
 
@@ -415,22 +421,24 @@ module pk_csr_apb #(
         rd_misc[PK_STATUS_HELD]         = rpt_held;
       end
       PK_REG_DET_CFG[7:0]: begin
-        rd_misc[PK_CFG_MODE_LSB+:PK_MODE_W] = sh_mode;
-        rd_misc[PK_CFG_DIR_BIT]             = sh_dir;
-        rd_misc[PK_CFG_G_LSB+:PK_G_W]       = sh_g;
-        rd_misc[PK_CFG_N_LSB+:PK_N_W]       = sh_n;
-        rd_misc[PK_CFG_P_LSB+:PK_N_W]       = sh_p;
-        rd_misc[PK_CFG_KOS_LSB+:PK_N_W]     = sh_kos;
+        rd_misc[PK_CFG_MODE_LSB+:PK_MODE_W]      = sh_mode;
+        rd_misc[PK_CFG_DIR_BIT]                  = sh_dir;
+        rd_misc[PK_CFG_G_LSB+:PK_G_W]            = sh_g;
+        rd_misc[PK_CFG_N_LSB+:PK_N_W]            = sh_n;
+        rd_misc[PK_CFG_P_LSB+:PK_N_W]            = sh_p;
+        rd_misc[PK_CFG_KOS_LSB+:PK_N_W]          = sh_kos;
+        rd_misc[PK_CFG_CMAP_LSB+:PK_CMAP_MODE_W] = sh_cmap_mode;
       end
       PK_REG_INTEG[7:0]: rd_misc[PK_M_W-1:0] = sh_m;
       PK_REG_SWEEP_LEN[7:0]: rd_misc[PK_LEN_W-1:0] = csr_len;
       PK_REG_ACT_CFG[7:0]: begin
-        rd_misc[PK_CFG_MODE_LSB+:PK_MODE_W] = csr_mode;
-        rd_misc[PK_CFG_DIR_BIT]             = csr_dir;
-        rd_misc[PK_CFG_G_LSB+:PK_G_W]       = csr_g;
-        rd_misc[PK_CFG_N_LSB+:PK_N_W]       = csr_n;
-        rd_misc[PK_CFG_P_LSB+:PK_N_W]       = csr_p;
-        rd_misc[PK_CFG_KOS_LSB+:PK_N_W]     = csr_kos;
+        rd_misc[PK_CFG_MODE_LSB+:PK_MODE_W]      = csr_mode;
+        rd_misc[PK_CFG_DIR_BIT]                  = csr_dir;
+        rd_misc[PK_CFG_G_LSB+:PK_G_W]            = csr_g;
+        rd_misc[PK_CFG_N_LSB+:PK_N_W]            = csr_n;
+        rd_misc[PK_CFG_P_LSB+:PK_N_W]            = csr_p;
+        rd_misc[PK_CFG_KOS_LSB+:PK_N_W]          = csr_kos;
+        rd_misc[PK_CFG_CMAP_LSB+:PK_CMAP_MODE_W] = csr_cmap_mode;
       end
       PK_REG_ACT_INTEG[7:0]: rd_misc[PK_M_W-1:0] = csr_ing_m;
       PK_REG_OFF_CA_FULL[7:0],

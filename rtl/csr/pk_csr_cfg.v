@@ -35,6 +35,7 @@ module pk_csr_cfg #(
     sh_p,
     sh_kos,
     sh_m,
+    sh_cmap_mode,
     sh_scalars,
     csr_mode,
     csr_dir,
@@ -42,6 +43,7 @@ module pk_csr_cfg #(
     csr_p,
     csr_kos,
     csr_g,
+    csr_cmap_mode,
     csr_ing_m,
     csr_ing_tag,
     csr_off_ca_full,
@@ -62,6 +64,7 @@ module pk_csr_cfg #(
   /* verilator lint_off UNUSEDPARAM */
   `include "pk_defs.vh"
   `include "pk_regs.vh"
+  `include "pk_cmap_link.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   // ---------------------------------------------------------------------------
@@ -119,6 +122,7 @@ module pk_csr_cfg #(
   output reg [PK_N_W-1:0] sh_p;
   output reg [PK_N_W-1:0] sh_kos;
   output reg [PK_M_W-1:0] sh_m;
+  output reg [PK_CMAP_MODE_W-1:0] sh_cmap_mode;
   output wire [SCALARS*SCALAR_W-1:0] sh_scalars;
   output reg [PK_MODE_W-1:0] csr_mode;
   output reg csr_dir;
@@ -126,6 +130,7 @@ module pk_csr_cfg #(
   output reg [PK_N_W-1:0] csr_p;
   output reg [PK_N_W-1:0] csr_kos;
   output reg [PK_G_W-1:0] csr_g;
+  output reg [PK_CMAP_MODE_W-1:0] csr_cmap_mode;
   output wire [PK_M_W-1:0] csr_ing_m;
   output wire csr_ing_tag;
   output wire [SCALAR_W-1:0] csr_off_ca_full;
@@ -228,6 +233,7 @@ module pk_csr_cfg #(
       sh_p    <= RST_P;
       sh_kos  <= RST_KOS;
       sh_m    <= RST_M;
+      sh_cmap_mode <= PK_CMAP_MODE_CFAR;
     end else begin
       if (wr_det_cfg) begin
         sh_mode <= pwdata[PK_CFG_MODE_LSB+:PK_MODE_W];
@@ -236,6 +242,7 @@ module pk_csr_cfg #(
         sh_n    <= pwdata[PK_CFG_N_LSB+:PK_N_W];
         sh_p    <= pwdata[PK_CFG_P_LSB+:PK_N_W];
         sh_kos  <= pwdata[PK_CFG_KOS_LSB+:PK_N_W];
+        sh_cmap_mode <= pwdata[PK_CFG_CMAP_LSB+:PK_CMAP_MODE_W];
       end
       if (wr_integ) begin
         sh_m <= pwdata[PK_M_W-1:0];
@@ -254,6 +261,7 @@ module pk_csr_cfg #(
       csr_n    <= RST_N;
       csr_p    <= RST_P;
       csr_kos  <= RST_KOS;
+      csr_cmap_mode <= PK_CMAP_MODE_CFAR;
     end else if (commit_copy) begin
       csr_mode <= sh_mode;
       csr_dir  <= sh_dir;
@@ -261,6 +269,7 @@ module pk_csr_cfg #(
       csr_n    <= sh_n;
       csr_p    <= sh_p;
       csr_kos  <= sh_kos;
+      csr_cmap_mode <= sh_cmap_mode;
     end
   end
 

@@ -113,5 +113,6 @@ localparam PK_CEN_LAT       = 16;   // rank_walk_first to cen_valid
 localparam PK_EXC_LAT       = 7;    // rank_walk_first to exc_valid
 localparam PK_THR_LAT       = PK_CEN_LAT + 21;  // rank_walk_first to thr_dec_valid
 localparam PK_RPT_LAT       = 1;    // thr_dec_valid to dec_valid
+localparam PK_TAP_LAT       = 1;    // win_upd_slot to tap_valid
 
 /* verilator lint_on UNUSEDPARAM */

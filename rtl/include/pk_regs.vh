@@ -77,6 +77,7 @@ localparam PK_CFG_G_LSB        = 4;         // [6:4]
 localparam PK_CFG_N_LSB        = 8;         // [13:8]
 localparam PK_CFG_P_LSB        = 16;        // [21:16]
 localparam PK_CFG_KOS_LSB      = 24;        // [29:24]
+localparam PK_CFG_CMAP_LSB     = 30;        // [31:30]
 
 localparam PK_STATUS_BANK0_LSB = 0;         // [1:0]
 localparam PK_STATUS_BANK1_LSB = 2;         // [3:2]

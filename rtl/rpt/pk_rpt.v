@@ -25,6 +25,7 @@ module pk_rpt #(
     thr_dec_depth,
     thr_dec_first,
     thr_dec_last,
+    thr_dec_map,
     dec_valid,
     dec_hit,
     dec_range,
@@ -93,6 +94,7 @@ module pk_rpt #(
   input wire [PK_DEPTH_W-1:0] thr_dec_depth;
   input wire thr_dec_first;
   input wire thr_dec_last;
+  input wire thr_dec_map;
   output reg dec_valid;
   output reg dec_hit;
   output reg [PK_RNG_W-1:0] dec_range;
@@ -145,6 +147,17 @@ module pk_rpt #(
   // ---------------------------------------------------------------------------
   // Decision port
   // ---------------------------------------------------------------------------
+  // MAP bit of the record, which the decision port does not carry
+  reg rpt_map_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rpt_map_q <= 1'b0;
+    end else if (thr_dec_valid) begin
+      rpt_map_q <= thr_dec_map;
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dec_valid     <= 1'b0;
@@ -205,7 +218,8 @@ module pk_rpt #(
     csr_mode,
     dec_range,
     dec_depth,
-    {(PK_RPT_W - 32 - 4 - 4 - PK_RNG_W - PK_DEPTH_W) {1'b0}},
+    {(PK_RPT_W - 33 - 4 - 4 - PK_RNG_W - PK_DEPTH_W) {1'b0}},
+    rpt_map_q,
     dec_level,
     dec_threshold
   };

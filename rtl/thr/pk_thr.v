@@ -8,6 +8,7 @@ module pk_thr #(
     clk,
     rst_n,
     csr_mode,
+    csr_cmap_mode,
     csr_kos,
     csr_off_ca_full,
     csr_off_go_full,
@@ -43,6 +44,8 @@ module pk_thr #(
     exc_valid,
     exc_threshold,
     exc_kept,
+    map_valid,
+    map_threshold,
     thr_dec_valid,
     thr_dec_hit,
     thr_dec_range,
@@ -50,13 +53,15 @@ module pk_thr #(
     thr_dec_threshold,
     thr_dec_depth,
     thr_dec_first,
-    thr_dec_last
+    thr_dec_last,
+    thr_dec_map
 );
 
   // Each module reads only a few of the shared definitions
   /* verilator lint_off UNUSEDPARAM */
   `include "pk_defs.vh"
   `include "pk_thr_sched.vh"
+  `include "pk_cmap_link.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam K_MAX = WIN_MAX / 2;
@@ -71,6 +76,10 @@ module pk_thr #(
   localparam HOPS_DEPTH = (AT_DEC - AT_CEN - 1) / PK_SLOT;
   localparam HOPS_CENS = (AT_DEC - AT_CENS - 1) / PK_SLOT;
 
+  // The return of a slot's tap beat, in cycles after rank_walk_first
+  localparam AT_MAP = PK_TAP_LAT + PK_CMAP_LAT - PK_RANK_LAT;
+  localparam HOPS_MAP = (AT_DEC - AT_MAP - 1) / PK_SLOT;
+
   // ---------------------------------------------------------------------------
   // Ports
   // ---------------------------------------------------------------------------
@@ -78,6 +87,7 @@ module pk_thr #(
   input wire rst_n;
 
   input wire [PK_MODE_W-1:0] csr_mode;
+  input wire [PK_CMAP_MODE_W-1:0] csr_cmap_mode;
   input wire [PK_N_W-1:0] csr_kos;
   input wire [PK_LVL_W-1:0] csr_off_ca_full;
   input wire [PK_LVL_W-1:0] csr_off_go_full;
@@ -117,6 +127,9 @@ module pk_thr #(
   input wire [PK_LVL_W-1:0] exc_threshold;
   input wire [PK_DEPTH_W-1:0] exc_kept;
 
+  input wire map_valid;
+  input wire [PK_LVL_W-1:0] map_threshold;
+
   output reg thr_dec_valid;
   output reg thr_dec_hit;
   output reg [PK_RNG_W-1:0] thr_dec_range;
@@ -125,6 +138,7 @@ module pk_thr #(
   output reg [PK_DEPTH_W-1:0] thr_dec_depth;
   output reg thr_dec_first;
   output reg thr_dec_last;
+  output reg thr_dec_map;
 
   // ---------------------------------------------------------------------------
   // Slot strobes
@@ -315,6 +329,55 @@ module pk_thr #(
   assign cens_dec = cens_hops;
 
   // ---------------------------------------------------------------------------
+  // Map threshold return
+  // ---------------------------------------------------------------------------
+  // The return reaches the detector long before the CFAR threshold, so its
+  // compare with the cell level and the mode decode are taken at capture and
+  // only the choice between the two thresholds is left to the decision cycle.
+  localparam MAP_W = 3 + PK_LVL_W;
+
+  wire                map_capture;
+  reg  [PK_LVL_W-1:0] map_level_q;
+  wire                map_force;
+  wire                map_greater;
+  wire                map_hit;
+  wire [   MAP_W-1:0] map_hops;
+  wire                map_force_dec;
+  wire                map_greater_dec;
+  wire                map_hit_dec;
+  wire [PK_LVL_W-1:0] map_threshold_dec;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      map_level_q <= {PK_LVL_W{1'b0}};
+    end else if (rank_walk_first) begin
+      map_level_q <= rank_cut_level;
+    end
+  end
+
+  assign map_capture = thr_strobe[AT_MAP];
+  assign map_force   = map_valid && (csr_cmap_mode == PK_CMAP_MODE_MAP);
+  assign map_greater = map_valid && (csr_cmap_mode == PK_CMAP_MODE_MAX);
+  assign map_hit     = (map_level_q > map_threshold);
+
+  pk_thr_hold #(
+      .W    (MAP_W),
+      .CAP  (AT_MAP),
+      .HOPS (HOPS_MAP),
+      .DLY_W(DLY_W),
+      .SLOT (PK_SLOT)
+  ) u_map_hold (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .hold_load  (map_capture),
+      .hold_strobe(thr_strobe),
+      .hold_in    ({map_force, map_greater, map_hit, map_threshold}),
+      .hold_out   (map_hops)
+  );
+
+  assign {map_force_dec, map_greater_dec, map_hit_dec, map_threshold_dec} = map_hops;
+
+  // ---------------------------------------------------------------------------
   // Decision
   // ---------------------------------------------------------------------------
   wire [  PK_RNG_W-1:0] dec_range;
@@ -324,6 +387,10 @@ module pk_thr #(
   wire [    PK_N_W-1:0] dec_n;
   reg  [  PK_LVL_W-1:0] dec_threshold;
   reg  [PK_DEPTH_W-1:0] dec_depth;
+  wire                  dec_load;
+  wire                  dec_cfar_hit;
+  wire                  dec_map_above;
+  wire                  dec_map_used;
 
   assign {dec_range, dec_level, dec_first, dec_last, dec_n} = ctx_dec;
 
@@ -344,11 +411,17 @@ module pk_thr #(
     endcase
   end
 
+  // map and CFAR compares side by side
+  assign dec_load      = thr_strobe[AT_DEC];
+  assign dec_cfar_hit  = (dec_level > dec_threshold);
+  assign dec_map_above = (map_threshold_dec > dec_threshold);
+  assign dec_map_used  = map_force_dec || (map_greater_dec && dec_map_above);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       thr_dec_valid <= 1'b0;
     end else begin
-      thr_dec_valid <= thr_strobe[AT_DEC];
+      thr_dec_valid <= dec_load;
     end
   end
 
@@ -361,14 +434,16 @@ module pk_thr #(
       thr_dec_depth     <= {PK_DEPTH_W{1'b0}};
       thr_dec_first     <= 1'b0;
       thr_dec_last      <= 1'b0;
-    end else if (thr_strobe[AT_DEC]) begin
-      thr_dec_hit       <= (dec_level > dec_threshold);
+      thr_dec_map       <= 1'b0;
+    end else if (dec_load) begin
+      thr_dec_hit       <= dec_map_used ? map_hit_dec : dec_cfar_hit;
       thr_dec_range     <= dec_range;
       thr_dec_level     <= dec_level;
-      thr_dec_threshold <= dec_threshold;
+      thr_dec_threshold <= dec_map_used ? map_threshold_dec : dec_threshold;
       thr_dec_depth     <= dec_depth;
       thr_dec_first     <= dec_first;
       thr_dec_last      <= dec_last;
+      thr_dec_map       <= dec_map_used;
     end
   end
 
