@@ -3,7 +3,7 @@
 # =============================================================================
 from . import readings, regs
 from .arith import POW_MAX, levels
-from .detector import DetectorSet, detect_sweep
+from .detector import DetectorSet, combine_map, detect_sweep
 from .report import ReportQueues
 from .timing import P, SLOT, Ambiguous, Thread, barrier, before, order
 
@@ -124,6 +124,11 @@ class Block:
         self.apb_lines = []
         self.dec_lines = []
         self.rpt_lines = []
+        self.map_lines = []
+
+        # clutter map return: a callable taking a completed group and its CFAR
+        # decisions and giving (valid, threshold) for each cell, or None
+        self.map_source = None
         self.sweeps = []
 
     # -------------------------------------------------------------------------
@@ -476,10 +481,17 @@ class Block:
             self._irq(regs.IRQ_COMMIT_DONE, g.start_det)
 
         cell_levels = [int(v) for v in levels(g.power)]
-        decisions = detect_sweep(cell_levels, dset)
+        g.levels = cell_levels
+        cfar = detect_sweep(cell_levels, dset)
+        returns = self.map_source(g, cfar) if self.map_source is not None else None
+        if returns is not None:
+            assert len(returns) == g.length
+            for r, (valid, map_thr) in enumerate(returns):
+                self.map_lines.append("%d %d %d %04x" % (g.seq, r, int(valid), map_thr))
+        decisions = combine_map(cfar, dset.cmap, returns)
         hits = 0
         hist = [0] * (regs.WIN_MAX + 1)
-        for r, (hit, x0, thr, depth) in enumerate(decisions):
+        for r, (hit, x0, thr, depth, from_map) in enumerate(decisions):
             first = int(r == 0)
             last = int(r == g.length - 1)
             self.dec_lines.append("%d %d %d %04x %04x %d %d %d" % (
@@ -487,8 +499,8 @@ class Block:
             hist[depth] += 1
             if hit:
                 hits += 1
-                self.rpt_lines.append("D %d %d %d %d %04x %04x %d %04x" % (
-                    g.seq, r, dset.mode, depth, x0, thr, g.trig, g.azim))
+                self.rpt_lines.append("D %d %d %d %d %04x %04x %d %04x %d" % (
+                    g.seq, r, dset.mode, depth, x0, thr, g.trig, g.azim, from_map))
         self.rpt_lines.append("U %d %04x %d %d %d %04x" % (
             g.seq, g.flags, hits, g.length, g.trig, g.azim))
         g.decisions = decisions
@@ -894,3 +906,15 @@ class Block:
             if not self._freed(g, e):
                 tagged = True
         return 1 << (6 if tagged else 5)
+
+    # -------------------------------------------------------------------------
+    # Clutter map tap
+    # -------------------------------------------------------------------------
+    def tap_lines(self):
+        """Group fields of the tap, one line per group that reached the detector."""
+        lines = []
+        for g in self.completed:
+            short = int(bool(g.flags & regs.FLAG_SHORT))
+            lost = int(bool(g.flags & (regs.FLAG_NO_TRIG | regs.FLAG_OVERRUN)))
+            lines.append("%d %d %d %04x %d %d" % (g.seq, g.length, g.m, g.azim, short, lost))
+        return lines

@@ -59,12 +59,13 @@ class Case:
 
     def configure(self, mode=regs.CA, n=48, p=None, kos=None, g=2,
                   direction=regs.FORWARD, m=None, scalars=None, tables=None,
-                  length=None, commit=True, poll=True, settle=False):
+                  length=None, commit=True, poll=True, settle=False,
+                  cmap=regs.CMAP_CFAR):
         """Write a shadow set (and SWEEP_LEN), then request a commit."""
         model = self.model
         if poll:
             model.poll_commit_done()
-        word = regs.det_cfg(mode, direction, g, n, p, kos)
+        word = regs.det_cfg(mode, direction, g, n, p, kos, cmap)
         assert model.write(regs.DET_CFG, word) == 0
         if m is not None:
             assert model.write(regs.INTEG, m) == 0
@@ -156,6 +157,8 @@ class Case:
         dump("apb.txt", self.model.apb_lines)
         dump("dec_exp.txt", self.model.dec_lines)
         dump("rpt_exp.txt", self.model.rpt_lines)
+        dump("tap_exp.txt", self.model.tap_lines())
+        dump("map.txt", self.model.map_lines)
 
 
 class Instances:
@@ -178,7 +181,8 @@ class Instances:
             lane.model.end()
             model = lane.model
             for base, lines in (("stim", model.stim_lines), ("apb", model.apb_lines),
-                                ("dec_exp", model.dec_lines), ("rpt_exp", model.rpt_lines)):
+                                ("dec_exp", model.dec_lines), ("rpt_exp", model.rpt_lines),
+                                ("tap_exp", model.tap_lines()), ("map", model.map_lines)):
                 with open(os.path.join(outdir, "%s%d.txt" % (base, index)), "w") as f:
                     for line in lines:
                         f.write(line + "\n")

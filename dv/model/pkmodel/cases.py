@@ -496,7 +496,7 @@ def registers(seed):
         value = int(c.rng.integers(0, 1 << 32, dtype=np.uint64))
         assert model.write(addr, value) == 0
         model.read(addr)
-    assert model.write(regs.DET_CFG, 0xC0C08080 | regs.det_cfg(ACCAD, BWD, 3, 20, 14, 11)) == 0
+    assert model.write(regs.DET_CFG, 0x80C08080 | regs.det_cfg(ACCAD, BWD, 3, 20, 14, 11)) == 0
     model.read(regs.DET_CFG)
     assert model.write(regs.INTEG, 0xFFFFFFE3) == 0
     model.read(regs.INTEG)
@@ -1420,7 +1420,7 @@ def recip_depths(seed):
            scalars=offsets(), tables=accad_tables(48))
     depths = set()
     for g in c.model.completed[3:]:
-        depths.update(d for _, _, _, d in g.decisions)
+        depths.update(d for _, _, _, d, _ in g.decisions)
     assert set(range(37, 44)) <= depths, sorted(depths)
     return c
 
@@ -1455,7 +1455,7 @@ def thr_saturation(seed):
         c.step([([(i, q)], 0x1700 + step)], mode=mode, direction=direction, n=24, p=16, g=1,
                kos=18, m=1, length=length, scalars=scalars, tables=tables)
     for g in c.model.completed:
-        assert all(thr == 0xFFFF and not hit for hit, _, thr, _ in g.decisions), g.seq
+        assert all(thr == 0xFFFF and not hit for hit, _, thr, _, _ in g.decisions), g.seq
     return c
 
 
@@ -1677,6 +1677,86 @@ def dropped_tail(seed):
     return c
 
 
+# -----------------------------------------------------------------------------
+# Clutter map return
+# -----------------------------------------------------------------------------
+CMAP_CFAR, CMAP_MAX, CMAP_MAP = regs.CMAP_CFAR, regs.CMAP_MAX, regs.CMAP_MAP
+
+
+def map_plan_source(c, plan):
+    """Map return of each group, from a plan of azimuth tag to validity.
+
+    Thresholds sit on, just above and just below both the CFAR threshold and
+    the cell level, at the ends of the code range, or anywhere, so that every
+    choice and compare outcome occurs. A group whose azimuth is not in the
+    plan gets no return at all.
+    """
+    def source(g, cfar):
+        if g.azim not in plan:
+            return None
+        valid = int(plan[g.azim])
+        out = []
+        for hit, x0, thr, depth in cfar:
+            pick = int(c.rng.integers(0, 10))
+            value = (thr, thr + 1, thr - 1, x0, x0 - 1, x0 + 1, 0xFFFF, 0,
+                     int(c.rng.integers(0, 1 << 16)), thr + 0x400)[pick]
+            out.append((valid, min(max(value, 0), 0xFFFF)))
+        return out
+    return source
+
+
+def cmap_modes(seed):
+    c = Case("cmap_modes", seed)
+    model = c.model
+    length = 64
+    targets = [(2, 20), (20, 14), (33, 9), (45, 18), (62, 20)]
+    plan = {0x500: 1, 0x501: 1, 0x510: 1, 0x511: 0, 0x512: 1, 0x520: 1, 0x521: 0,
+            0x522: 1, 0x530: 1, 0x531: 1, 0x532: 1, 0x540: 1, 0x541: 1, 0x550: 1,
+            0x551: 0}
+    model.map_source = map_plan_source(c, plan)
+
+    def groups(azims, m=1):
+        return [([c.scene(length, targets=targets) for _ in range(m)], azim) for azim in azims]
+
+    # CFAR alone, with and without a return, then each map mode
+    c.step(groups([0x500, 0x501, 0x502]), mode=CA, n=16, p=8, g=2, kos=12, m=1, length=length,
+           scalars=offsets(), cmap=CMAP_CFAR)
+    c.step(groups([0x510, 0x511, 0x512]), mode=CA, n=16, p=8, g=2, kos=12, m=1,
+           cmap=CMAP_MAX)
+    c.step(groups([0x520, 0x521, 0x522], m=2), mode=OS, n=16, p=8, g=1, kos=12, m=2,
+           cmap=CMAP_MAP)
+
+    # CMAP_MODE 3 is refused and leaves both sets as they were
+    model.poll_commit_done()
+    assert model.write(regs.DET_CFG, regs.det_cfg(CA, FWD, 2, 16, 8, 12, 3)) == 1
+    model.read(regs.DET_CFG)
+    model.read(regs.ACT_CFG)
+
+    # the longest threshold chain and excision under the map
+    c.step(groups([0x540, 0x541]), mode=ACCAD, direction=BWD, n=16, p=10, g=2, kos=12, m=1,
+           tables=accad_tables(16), cmap=CMAP_MAP)
+    c.step(groups([0x550, 0x551]), mode=EXC, n=16, p=8, g=0, kos=12, m=1, cmap=CMAP_MAX)
+
+    # COMMIT of a new mode while the detector runs a group under the old one
+    c.configure(mode=CA, n=16, p=8, g=2, kos=12, m=1, cmap=CMAP_MAP)
+    c.sync()
+    c.group(groups([0x530])[0][0], azim=0x530)
+    c.sync()
+    c.configure(mode=CA, n=16, p=8, g=2, kos=12, m=1, cmap=CMAP_MAX)
+    model.read(regs.STATUS)
+    model.read(regs.DET_CFG)
+    model.read(regs.ACT_CFG)
+    c.sync()
+    for azim in (0x531, 0x532):
+        c.group(groups([azim])[0][0], azim=azim)
+    c.sync()
+    model.apb_wait(len(model.completed) - 1)
+    model.idle(8)
+    model.read(regs.ACT_CFG)
+    model.read(regs.CNT_SWEEPS)
+    return c
+
+
 CASES = {
     "smoke_ca": smoke_ca,
     "ca_family": ca_family,
@@ -1704,4 +1784,5 @@ CASES = {
     "thr_saturation": thr_saturation,
     "commit_idle": commit_idle,
     "dropped_tail": dropped_tail,
+    "cmap_modes": cmap_modes,
 }

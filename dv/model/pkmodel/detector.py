@@ -17,6 +17,7 @@ class DetectorSet:
         self.n = f["n"]
         self.p = f["p"]
         self.kos = f["kos"]
+        self.cmap = f["cmap"]
         self.m = self.regs[regs.INTEG]
 
     def scalar(self, full_addr, edge):
@@ -128,4 +129,22 @@ def detect_sweep(cell_levels, dset, trace=None):
 
         x0 = cell_levels[r]
         out.append((int(x0 > thr), x0, thr, depth))
+    return out
+
+
+def combine_map(decisions, cmap, returns):
+    """Apply the clutter map return to one sweep's CFAR decisions.
+
+    returns holds (valid, threshold) per cell, or is None when no map is
+    attached. Each result is (hit, level, threshold, depth, from_map).
+    """
+    out = []
+    for r, (hit, x0, thr, depth) in enumerate(decisions):
+        valid, map_thr = returns[r] if returns is not None else (0, 0)
+        use = bool(valid) and (cmap == regs.CMAP_MAP
+                               or (cmap == regs.CMAP_MAX and map_thr > thr))
+        if use:
+            out.append((int(x0 > map_thr), x0, map_thr, depth, 1))
+        else:
+            out.append((hit, x0, thr, depth, 0))
     return out

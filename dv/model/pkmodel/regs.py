@@ -115,24 +115,30 @@ MODE_NAMES = {"CA": CA, "GO": GO, "SO": SO, "OS": OS, "ACOSD": ACOSD,
               "ACCAD": ACCAD, "EXC": EXC}
 FORWARD, BACKWARD = 0, 1
 
+# threshold combination with the clutter map (DET_CFG.CMAP_MODE)
+CMAP_CFAR, CMAP_MAX, CMAP_MAP = range(3)
+CMAP_LAT = 6
+
 
 # -----------------------------------------------------------------------------
 # DET_CFG fields
 # -----------------------------------------------------------------------------
-def det_cfg(mode=CA, direction=FORWARD, g=2, n=WIN_MAX, p=None, kos=None):
+def det_cfg(mode=CA, direction=FORWARD, g=2, n=WIN_MAX, p=None, kos=None,
+            cmap=CMAP_CFAR):
     p = n // 2 if p is None else p
     kos = 3 * n // 4 if kos is None else kos
     return ((mode & 7) | ((direction & 1) << 3) | ((g & 7) << 4)
-            | ((n & 63) << 8) | ((p & 63) << 16) | ((kos & 63) << 24))
+            | ((n & 63) << 8) | ((p & 63) << 16) | ((kos & 63) << 24)
+            | ((cmap & 3) << 30))
 
 
 def cfg_fields(word):
     return {"mode": word & 7, "dir": (word >> 3) & 1, "g": (word >> 4) & 7,
             "n": (word >> 8) & 63, "p": (word >> 16) & 63,
-            "kos": (word >> 24) & 63}
+            "kos": (word >> 24) & 63, "cmap": (word >> 30) & 3}
 
 
-DET_CFG_MASK = 0x3F3F3F7F
+DET_CFG_MASK = 0xFF3F3F7F
 DET_CFG_RESET = det_cfg(CA, FORWARD, 2, WIN_MAX, K_MAX, 3 * WIN_MAX // 4)
 
 
@@ -141,7 +147,7 @@ def det_cfg_legal(word):
     n = f["n"]
     return (f["mode"] <= 6 and f["g"] <= G_MAX and n % 2 == 0
             and 8 <= n <= WIN_MAX and n // 2 <= f["p"] <= n - 4
-            and n // 2 <= f["kos"] <= n)
+            and n // 2 <= f["kos"] <= n and f["cmap"] <= CMAP_MAP)
 
 
 def reset_shadow():

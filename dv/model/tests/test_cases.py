@@ -22,7 +22,7 @@ def check_files(case):
     detections = {}
     for f in records:
         if f[0] == "D":
-            assert len(f) == 9
+            assert len(f) == 10
             detections[int(f[1])] = detections.get(int(f[1]), 0) + 1
         else:
             assert f[0] == "U" and len(f) == 7
