@@ -84,7 +84,15 @@ module pk_cfar_cov (
     input logic       commit_ing_load,
     input logic [6:0] irq_clear,
     input logic [6:0] cnt_evt,
-    input logic [6:0] irq_evt
+    input logic [6:0] irq_evt,
+
+    // clutter map return
+    input logic [1:0] csr_cmap_mode,
+    input logic       map_capture,
+    input logic       map_valid,
+    input logic       map_greater_dec,
+    input logic       map_dec_load,
+    input logic       map_used
 );
 
   `include "pk_defs.vh"
@@ -405,6 +413,22 @@ module pk_cfar_cov (
   cover property (disable iff (!rst_sync_n) !rpt_out_busy && rpt_sum_ready && !rpt_det_empty);
 
   // ===========================================================================
+  // Clutter map return
+  // ===========================================================================
+  c_cmap_cfar_valid :
+  cover property (disable iff (!rst_sync_n) map_capture && map_valid && csr_cmap_mode == 2'd0);
+  c_cmap_max_valid :
+  cover property (disable iff (!rst_sync_n) map_capture && map_valid && csr_cmap_mode == 2'd1);
+  c_cmap_map_valid :
+  cover property (disable iff (!rst_sync_n) map_capture && map_valid && csr_cmap_mode == 2'd2);
+  c_cmap_max_map :
+  cover property (disable iff (!rst_sync_n) map_dec_load && map_greater_dec && map_used);
+  c_cmap_max_cfar :
+  cover property (disable iff (!rst_sync_n) map_dec_load && map_greater_dec && !map_used);
+  c_cmap_invalid :
+  cover property (disable iff (!rst_sync_n) map_capture && !map_valid && csr_cmap_mode != 2'd0);
+
+  // ===========================================================================
   // Reset in mid-traffic and the first cycle after it
   // ===========================================================================
   // The reset input is asserted between edges, so the cycle before the edge
@@ -490,5 +514,11 @@ bind pk_cfar pk_cfar_cov u_cov (
     .commit_ing_load(u_csr.u_cfg.commit_ing_load),
     .irq_clear      (u_csr.u_status.irq_clear),
     .cnt_evt        (u_csr.u_status.cnt_evt),
-    .irq_evt        (u_csr.u_status.irq_evt)
+    .irq_evt        (u_csr.u_status.irq_evt),
+    .csr_cmap_mode  (csr_cmap_mode),
+    .map_capture    (u_thr.map_capture),
+    .map_valid      (map_valid),
+    .map_greater_dec(u_thr.map_greater_dec),
+    .map_dec_load   (u_thr.dec_load),
+    .map_used       (u_thr.dec_map_used)
 );

@@ -34,6 +34,19 @@ module pk_cfar_port_chk #(
     input logic        dec_first,
     input logic        dec_last,
     input logic [15:0] dec_seq,
+    input logic        tap_valid,
+    input logic [11:0] tap_range,
+    input logic [15:0] tap_level,
+    input logic        tap_first,
+    input logic        tap_last,
+    input logic [12:0] tap_len,
+    input logic [ 4:0] tap_m,
+    input logic [15:0] tap_azim,
+    input logic [15:0] tap_seq,
+    input logic        tap_short,
+    input logic        tap_lost,
+    input logic        map_valid,
+    input logic [15:0] map_threshold,
     input logic        m_axis_tvalid,
     input logic        m_axis_tready,
     input logic [63:0] m_axis_tdata,
@@ -42,6 +55,10 @@ module pk_cfar_port_chk #(
 );
 
   `include "pk_defs.vh"
+  `include "pk_cmap_link.vh"
+
+  // tap beat of a cell to its decision
+  localparam int TAP_TO_DEC = PK_RANK_LAT + PK_THR_LAT + PK_RPT_LAT - PK_TAP_LAT;
 
   default clocking port_cb @(posedge clk);
   endclocking
@@ -55,6 +72,11 @@ module pk_cfar_port_chk #(
   logic        seq_seen;
   logic [11:0] last_range;
   logic [15:0] last_seq;
+  logic        tap_in_sweep;
+  logic        tap_seen;
+  logic [11:0] tap_last_range;
+  logic [15:0] tap_last_seq;
+  logic [12:0] tap_last_len;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -64,7 +86,19 @@ module pk_cfar_port_chk #(
       seq_seen   <= 1'b0;
       last_range <= '0;
       last_seq   <= '0;
+      tap_in_sweep   <= 1'b0;
+      tap_seen       <= 1'b0;
+      tap_last_range <= '0;
+      tap_last_seq   <= '0;
+      tap_last_len   <= '0;
     end else begin
+      if (tap_valid) begin
+        tap_in_sweep   <= !tap_last;
+        tap_seen       <= 1'b1;
+        tap_last_range <= tap_range;
+        tap_last_seq   <= tap_seq;
+        tap_last_len   <= tap_len;
+      end
       if (s_axis_tready) ready_seen <= 1'b1;
       if (m_axis_tvalid && m_axis_tready) out_beat <= (out_beat == 2'd2) ? 2'd0 : out_beat + 2'd1;
       if (dec_valid) begin
@@ -87,12 +121,12 @@ module pk_cfar_port_chk #(
   always_ff @(posedge clk) clock_seen <= 1'b1;
 
   a_reset_quiet :
-  assert property (!rst_n && clock_seen |-> !s_axis_tready && !m_axis_tvalid && !dec_valid && !pready && !irq)
-  else $error("port: output high during reset (tready %b tvalid %b dec_valid %b pready %b irq %b)",
-               s_axis_tready, m_axis_tvalid, dec_valid, pready, irq);
+  assert property (!rst_n && clock_seen |-> !s_axis_tready && !m_axis_tvalid && !dec_valid && !pready && !irq && !tap_valid)
+  else $error("port: output high during reset (tready %b tvalid %b dec_valid %b pready %b irq %b tap_valid %b)",
+               s_axis_tready, m_axis_tvalid, dec_valid, pready, irq, tap_valid);
 
   a_ctrl_known :
-  assert property (rst_n |-> !$isunknown({s_axis_tready, m_axis_tvalid, dec_valid, pready, irq}))
+  assert property (rst_n |-> !$isunknown({s_axis_tready, m_axis_tvalid, dec_valid, pready, irq, tap_valid}))
   else $error("port: control output unknown");
 
   // ---------------------------------------------------------------------------
@@ -241,8 +275,76 @@ module pk_cfar_port_chk #(
   else $error("port: decision fields unknown");
 
   // ---------------------------------------------------------------------------
+  // Clutter map tap and return
+  // ---------------------------------------------------------------------------
+  a_tap_gap :
+  assert property (disable iff (!rst_n) tap_valid |=> !tap_valid [* PK_SLOT - 1])
+  else $error("port: tap beats closer than %0d cycles", PK_SLOT);
+
+  a_tap_slot :
+  assert property (disable iff (!rst_n) tap_valid && !tap_last |-> ##PK_SLOT tap_valid)
+  else $error("port: next tap beat of a sweep not exactly %0d cycles later", PK_SLOT);
+
+  a_tap_first :
+  assert property (disable iff (!rst_n) tap_valid |-> tap_first == (tap_range == '0))
+  else $error("port: tap_first %b at range %0d", tap_first, tap_range);
+
+  a_tap_last :
+  assert property (disable iff (!rst_n) tap_valid |-> tap_last == (13'(tap_range) == tap_len - 13'd1))
+  else $error("port: tap_last %b at range %0d of %0d", tap_last, tap_range, tap_len);
+
+  a_tap_start :
+  assert property (disable iff (!rst_n) tap_valid && tap_first |-> !tap_in_sweep &&
+      tap_seq == (tap_seen ? tap_last_seq + 16'd1 : 16'd0))
+  else $error("port: tap sweep %0d starts inside a sweep or after %0d", tap_seq, tap_last_seq);
+
+  a_tap_order :
+  assert property (disable iff (!rst_n) tap_valid && !tap_first |-> tap_in_sweep &&
+      tap_range == tap_last_range + 12'd1 && tap_seq == tap_last_seq && tap_len == tap_last_len)
+  else $error("port: tap beat out of order (range %0d after %0d, seq %0d after %0d)", tap_range,
+               tap_last_range, tap_seq, tap_last_seq);
+
+  a_tap_group :
+  assert property (disable iff (!rst_n) tap_valid |-> 32'(tap_len) >= 1 && 32'(tap_len) <= BUF_DEPTH &&
+      tap_m >= 5'd1 && tap_m <= 5'd16)
+  else $error("port: tap_len %0d or tap_m %0d out of range", tap_len, tap_m);
+
+  a_tap_known :
+  assert property (disable iff (!rst_n) tap_valid |-> !$isunknown(
+      {tap_range, tap_level, tap_first, tap_last, tap_len, tap_m, tap_azim, tap_seq, tap_short, tap_lost}
+  ))
+  else $error("port: tap fields unknown");
+
+  // every tap beat is followed by the decision of its cell
+  a_tap_dec :
+  assert property (disable iff (!rst_n) tap_valid |-> ##TAP_TO_DEC dec_valid)
+  else $error("port: no decision %0d cycles after a tap beat", TAP_TO_DEC);
+
+  a_tap_dec_cell :
+  assert property (disable iff (!rst_n) dec_valid |-> $past(tap_valid, TAP_TO_DEC) &&
+      $past(tap_range, TAP_TO_DEC) == dec_range && $past(tap_level, TAP_TO_DEC) == dec_level &&
+      $past(tap_seq, TAP_TO_DEC) == dec_seq)
+  else $error("port: decision of range %0d without its tap beat %0d cycles before", dec_range,
+               TAP_TO_DEC);
+
+  // The return belongs to the environment, which must answer exactly
+  // PK_CMAP_LAT cycles after each tap beat and hold map_valid low otherwise.
+  a_map_align :
+  assert property (disable iff (!rst_n) map_valid |-> $past(tap_valid, PK_CMAP_LAT))
+  else $error("port: map_valid not %0d cycles after a tap beat", PK_CMAP_LAT);
+
+  a_map_known :
+  assert property (disable iff (!rst_n) !$isunknown(map_valid) &&
+      (!map_valid || !$isunknown(map_threshold)))
+  else $error("port: map return unknown");
+
+  // ---------------------------------------------------------------------------
   // Cover points
   // ---------------------------------------------------------------------------
+  c_tap_sweep_end :
+  cover property (tap_valid && tap_last);
+  c_map_return :
+  cover property (map_valid);
   c_in_stall :
   cover property (s_axis_tvalid && !s_axis_tready);
   c_out_stall :
@@ -293,6 +395,19 @@ bind pk_cfar pk_cfar_port_chk #(
     .dec_first    (dec_first),
     .dec_last     (dec_last),
     .dec_seq      (dec_seq),
+    .tap_valid    (tap_valid),
+    .tap_range    (tap_range),
+    .tap_level    (tap_level),
+    .tap_first    (tap_first),
+    .tap_last     (tap_last),
+    .tap_len      (tap_len),
+    .tap_m        (tap_m),
+    .tap_azim     (tap_azim),
+    .tap_seq      (tap_seq),
+    .tap_short    (tap_short),
+    .tap_lost     (tap_lost),
+    .map_valid    (map_valid),
+    .map_threshold(map_threshold),
     .m_axis_tvalid(m_axis_tvalid),
     .m_axis_tready(m_axis_tready),
     .m_axis_tdata (m_axis_tdata),

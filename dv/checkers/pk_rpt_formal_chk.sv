@@ -21,6 +21,7 @@ module pk_rpt_formal_chk (
     input logic [ 5:0] dec_depth,
     input logic        dec_last,
     input logic [15:0] dec_seq,
+    input logic        dec_map,
     input logic        m_axis_tvalid,
     input logic        m_axis_tready,
     input logic [63:0] m_axis_tdata,
@@ -131,7 +132,7 @@ module pk_rpt_formal_chk (
       // detection records, three beats each
       if (det_accept) begin
         det_exp.push_back(
-            {PK_REC_TYPE_DET, 1'b0, csr_mode, dec_range, dec_depth, 6'd0, dec_level, dec_threshold
+            {PK_REC_TYPE_DET, 1'b0, csr_mode, dec_range, dec_depth, 5'd0, dec_map, dec_level, dec_threshold
             });
         det_exp.push_back(time_q);
         det_exp.push_back({dec_seq, azim_q, 32'd0});
@@ -287,6 +288,7 @@ bind pk_rpt pk_rpt_formal_chk u_pk_rpt_formal_chk (
     .dec_depth     (dec_depth),
     .dec_last      (dec_last),
     .dec_seq       (dec_seq),
+    .dec_map       (rpt_map_q),
     .m_axis_tvalid (m_axis_tvalid),
     .m_axis_tready (m_axis_tready),
     .m_axis_tdata  (m_axis_tdata),

@@ -6,7 +6,8 @@ module pk_thr_chk #(
     parameter WIN_MAX = 48,
     parameter LVL_W   = 16,
     parameter DEPTH_W = 6,
-    parameter AT_CENS = 0
+    parameter AT_CENS = 0,
+    parameter AT_MAP  = 1
 ) (
     input logic               clk,
     input logic               rst_n,
@@ -18,7 +19,10 @@ module pk_thr_chk #(
     input logic [  LVL_W-1:0] thr_dec_level,
     input logic [  LVL_W-1:0] thr_dec_threshold,
     input logic [DEPTH_W-1:0] thr_dec_depth,
-    input logic               thr_dec_last
+    input logic               thr_dec_last,
+    input logic [        1:0] csr_cmap_mode,
+    input logic               map_capture,
+    input logic               thr_dec_map
 );
 
   // Each module reads only a few of the shared definitions
@@ -34,6 +38,11 @@ module pk_thr_chk #(
     a_lat_fits :
     assert (PK_THR_LAT >= AT_CENS + 2)
     else $error("PK_THR_LAT %0d is shorter than the ACCAD chain", PK_THR_LAT);
+    // The return is captured after the walk starts, which holds the level it
+    // is compared with, and before the decision.
+    a_map_fits :
+    assert (AT_MAP >= 1 && AT_MAP < PK_THR_LAT - 1)
+    else $error("map return at cycle %0d of the walk, outside 1 .. %0d", AT_MAP, PK_THR_LAT - 2);
   end
 
   default clocking cb @(posedge clk);
@@ -81,6 +90,15 @@ module pk_thr_chk #(
   a_dec_hit :
   assert property (thr_dec_valid |-> thr_dec_hit == (thr_dec_level > thr_dec_threshold));
 
+  a_map_capture :
+  assert property (map_capture |-> walk_q[AT_MAP]);
+
+  a_map_mode0 :
+  assert property (thr_dec_valid && csr_cmap_mode == 2'd0 |-> !thr_dec_map);
+
+  a_map_mode_legal :
+  assert property (thr_dec_valid |-> csr_cmap_mode != 2'd3);
+
   a_dec_depth :
   assert property (thr_dec_valid |-> thr_dec_depth <= WIN_MAX);
 
@@ -98,7 +116,8 @@ bind pk_thr pk_thr_chk #(
     .WIN_MAX(WIN_MAX),
     .LVL_W  (PK_LVL_W),
     .DEPTH_W(PK_DEPTH_W),
-    .AT_CENS(AT_CENS)
+    .AT_CENS(AT_CENS),
+    .AT_MAP (AT_MAP)
 ) u_pk_thr_chk (
     .clk              (clk),
     .rst_n            (rst_n),
@@ -110,5 +129,8 @@ bind pk_thr pk_thr_chk #(
     .thr_dec_level    (thr_dec_level),
     .thr_dec_threshold(thr_dec_threshold),
     .thr_dec_depth    (thr_dec_depth),
-    .thr_dec_last     (thr_dec_last)
+    .thr_dec_last     (thr_dec_last),
+    .csr_cmap_mode    (csr_cmap_mode),
+    .map_capture      (map_capture),
+    .thr_dec_map      (thr_dec_map)
 );

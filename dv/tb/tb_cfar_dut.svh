@@ -29,6 +29,19 @@
   logic        dec_first;
   logic        dec_last;
   logic [15:0] dec_seq;
+  logic        tap_valid;
+  logic [11:0] tap_range;
+  logic [15:0] tap_level;
+  logic        tap_first;
+  logic        tap_last;
+  logic [12:0] tap_len;
+  logic [ 4:0] tap_m;
+  logic [15:0] tap_azim;
+  logic [15:0] tap_seq;
+  logic        tap_short;
+  logic        tap_lost;
+  logic        map_valid;
+  logic [15:0] map_threshold;
   logic        m_axis_tvalid;
   logic        m_axis_tready;
   logic [63:0] m_axis_tdata;
@@ -77,6 +90,19 @@
       .dec_first    (dec_first),
       .dec_last     (dec_last),
       .dec_seq      (dec_seq),
+      .tap_valid    (tap_valid),
+      .tap_range    (tap_range),
+      .tap_level    (tap_level),
+      .tap_first    (tap_first),
+      .tap_last     (tap_last),
+      .tap_len      (tap_len),
+      .tap_m        (tap_m),
+      .tap_azim     (tap_azim),
+      .tap_seq      (tap_seq),
+      .tap_short    (tap_short),
+      .tap_lost     (tap_lost),
+      .map_valid    (map_valid),
+      .map_threshold(map_threshold),
       .m_axis_tvalid(m_axis_tvalid),
       .m_axis_tready(m_axis_tready),
       .m_axis_tdata (m_axis_tdata),

@@ -31,6 +31,7 @@ module tb_lane #(
   import tb_pkg::*;
 
   `include "pk_regs.vh"
+  `include "pk_cmap_link.vh"
 
   // ===========================================================================
   // DUT
@@ -46,6 +47,9 @@ module tb_lane #(
   int         declog_fd = 0;
   dec_rec_t   dec_q[$];
   rpt_rec_t   rpt_q[$];
+  tap_grp_t   tap_groups[int];
+  bit         tap_known;
+  logic [16:0] map_plan[int];
 
   int         ready_pct;
   int         stall_from;
@@ -74,6 +78,7 @@ module tb_lane #(
 
   logic [63:0] trig_times[$];
   int         dec_pos;
+  int         tap_pos;
   int         rpt_pos;
   int         drops_of[int];
   merge_chk_t merge_checks[$];
@@ -189,10 +194,10 @@ module tb_lane #(
     line_no = 0;
     while (next_line(fd, line_no, line)) begin
       r = '{summary: 0, seq: 0, range: 0, mode: 0, depth: 0, level: '0, threshold: '0, trig: -1,
-            azim: '0, flags: '0, dets: 0, cells: 0, absent: 0, line: line_no};
+            azim: '0, map: 0, flags: '0, dets: 0, cells: 0, absent: 0, line: line_no};
       if (line.getc(0) == "D") begin
-        if ($sscanf(line, "D %d %d %d %d %h %h %d %h", r.seq, r.range, r.mode, r.depth, r.level,
-                    r.threshold, r.trig, r.azim) != 8)
+        if ($sscanf(line, "D %d %d %d %d %h %h %d %h %d", r.seq, r.range, r.mode, r.depth, r.level,
+                    r.threshold, r.trig, r.azim, r.map) != 9)
           $fatal(1, "%s %s line %0d unreadable: %s", tag, lane_file("rpt_exp"), line_no, line);
       end else if (line.getc(0) == "U") begin
         r.summary = 1;
@@ -206,6 +211,50 @@ module tb_lane #(
     end
     $fclose(fd);
   endtask
+
+  // Older case folders carry no tap file, and then the tap is not checked.
+  task automatic load_tap();
+    int       fd;
+    int       line_no;
+    string    line;
+    tap_grp_t t;
+    fd = $fopen(lane_file("tap_exp"), "r");
+    tap_known = fd != 0;
+    if (fd == 0) return;
+    line_no = 0;
+    while (next_line(fd, line_no, line)) begin
+      t.line = line_no;
+      if ($sscanf(line, "%d %d %d %h %d %d", t.seq, t.len, t.m, t.azim, t.short_flag,
+                  t.lost) != 6)
+        $fatal(1, "%s %s line %0d unreadable: %s", tag, lane_file("tap_exp"), line_no, line);
+      tap_groups[t.seq] = t;
+    end
+    $fclose(fd);
+  endtask
+
+  // map.txt gives the return of each tap beat by sequence and range
+  task automatic load_map();
+    int          fd;
+    int          line_no;
+    string       line;
+    int          seq;
+    int          range;
+    int          valid;
+    logic [15:0] threshold;
+    fd = $fopen(lane_file("map"), "r");
+    if (fd == 0) return;
+    line_no = 0;
+    while (next_line(fd, line_no, line)) begin
+      if ($sscanf(line, "%d %d %d %h", seq, range, valid, threshold) != 4)
+        $fatal(1, "%s %s line %0d unreadable: %s", tag, lane_file("map"), line_no, line);
+      map_plan[map_key(seq, range)] = {valid[0], threshold};
+    end
+    $fclose(fd);
+  endtask
+
+  function automatic int map_key(input int seq, input int range);
+    return ((seq & 32'hFFFF) << 12) | (range & 32'hFFF);
+  endfunction
 
   // ===========================================================================
   // Seeded sink randomness
@@ -233,6 +282,7 @@ module tb_lane #(
     first_seen.delete();
     trig_times.delete();
     dec_pos         = 0;
+    tap_pos         = 0;
     rpt_pos         = 0;
     drops_of.delete();
     merge_checks.delete();
@@ -291,6 +341,8 @@ module tb_lane #(
     load_apb(lane_file("apb"));
     load_dec();
     load_rpt();
+    load_tap();
+    load_map();
     rng_state = {32'h9E37_79B9 ^ seed, 32'h7F4A_7C15 + INDEX} | 64'h1;
     drops_allowed = ready_pct < 100 || stall_from >= 0;
     dec_total = dec_q.size();
@@ -364,6 +416,8 @@ module tb_lane #(
     int dropped_total;
     if (dec_pos != dec_q.size())
       fail($sformatf("end: %0d of %0d decisions seen", dec_pos, dec_q.size()));
+    if (tap_known && tap_pos != dec_q.size())
+      fail($sformatf("end: %0d of %0d tap beats seen", tap_pos, dec_q.size()));
     if (!records_drained()) fail($sformatf("end: records left from rpt_exp line %0d", rpt_q[rpt_pos].line));
     if (out_count != 0) fail($sformatf("end: record cut after %0d beats", out_count));
     foreach (merge_checks[i]) check_merge(merge_checks[i]);
@@ -517,6 +571,74 @@ module tb_lane #(
     if (active && rst_n && s_axis_tvalid && s_axis_tready) begin
       beats_accepted <= beats_accepted + 1;
       if (!s_axis_tuser && s_axis_tlast) sweep_end_cycle <= longint'(cycle);
+    end
+  end
+
+  // ===========================================================================
+  // Clutter map responder
+  // ===========================================================================
+  // Each tap beat is answered exactly PK_CMAP_LAT cycles later from the case's
+  // plan. Every other cycle carries map_valid low and a random threshold, so
+  // a return taken in the wrong cycle shows.
+  logic [PK_CMAP_LAT-1:0] resp_beat;
+  logic [           16:0] resp_data  [PK_CMAP_LAT];
+  logic [           63:0] junk_state;
+
+  initial junk_state = 64'h2545_F491_4F6C_DD1D ^ (64'(INDEX) << 32);
+
+  always @(posedge clk) begin
+    logic [16:0] answer;
+    junk_state <= next_random(junk_state);
+    if (!rst_n) begin
+      resp_beat <= '0;
+    end else begin
+      answer = {1'b0, junk_state[15:0]};
+      if (tap_valid && map_plan.exists(map_key(int'(tap_seq), int'(tap_range))))
+        answer = map_plan[map_key(int'(tap_seq), int'(tap_range))];
+      resp_beat <= {resp_beat[PK_CMAP_LAT-2:0], tap_valid};
+      resp_data[0] <= answer;
+      for (int i = 1; i < PK_CMAP_LAT; i++) resp_data[i] <= resp_data[i-1];
+    end
+  end
+
+  assign map_valid     = resp_beat[PK_CMAP_LAT-1] && resp_data[PK_CMAP_LAT-1][16];
+  assign map_threshold = resp_beat[PK_CMAP_LAT-1] ? resp_data[PK_CMAP_LAT-1][15:0] : junk_state[31:16];
+
+  // ===========================================================================
+  // Tap scoreboard
+  // ===========================================================================
+  // Tap beats follow the expected decisions cell by cell, with the fields of
+  // their group from tap_exp.txt.
+  always @(posedge clk) begin
+    if (rst_n && tap_valid && !directed) begin
+      dec_rec_t exp;
+      tap_grp_t grp;
+      if (!active) begin
+        fail($sformatf("tap beat outside a test: seq %0d range %0d", tap_seq, tap_range));
+      end else if (tap_known) begin
+        if (tap_pos >= dec_q.size()) begin
+          fail($sformatf("tap beat after the last expected cell: seq %0d range %0d %s", tap_seq,
+                         tap_range, context_text()));
+        end else begin
+          exp = dec_q[tap_pos];
+          if (int'(tap_seq) != (exp.seq & 32'hFFFF) || int'(tap_range) != exp.range ||
+              tap_level != exp.level || int'(tap_first) != exp.first || int'(tap_last) != exp.last)
+            fail($sformatf("tap mismatch at dec_exp line %0d: expected %s, seen seq %0d range %0d level %04h first %0d last %0d %s",
+                           exp.line, dec_text(exp), tap_seq, tap_range, tap_level, tap_first,
+                           tap_last, context_text()));
+          if (!tap_groups.exists(exp.seq)) begin
+            fail($sformatf("tap: no tap_exp line for seq %0d", exp.seq));
+          end else begin
+            grp = tap_groups[exp.seq];
+            if (int'(tap_len) != grp.len || int'(tap_m) != grp.m || tap_azim != grp.azim ||
+                int'(tap_short) != grp.short_flag || int'(tap_lost) != grp.lost)
+              fail($sformatf("tap group fields at tap_exp line %0d: expected len %0d m %0d azim %04h short %0d lost %0d, seen %0d %0d %04h %0d %0d %s",
+                             grp.line, grp.len, grp.m, grp.azim, grp.short_flag, grp.lost, tap_len,
+                             tap_m, tap_azim, tap_short, tap_lost, context_text()));
+          end
+          tap_pos = tap_pos + 1;
+        end
+      end
     end
   end
 
@@ -706,7 +828,7 @@ module tb_lane #(
     logic [63:0] e0;
     logic [63:0] e1;
     logic [63:0] e2;
-    e0 = {4'h1, 4'(r.mode), 12'(r.range), 6'(r.depth), 6'h0, r.level, r.threshold};
+    e0 = {4'h1, 4'(r.mode), 12'(r.range), 6'(r.depth), 5'h0, 1'(r.map), r.level, r.threshold};
     e1 = trig_time(r.trig);
     e2 = {16'(r.seq), r.azim, 32'h0};
     if (b0 !== e0 || b1 !== e1 || b2 !== e2)

@@ -60,12 +60,24 @@ package tb_pkg;
     logic [15:0] threshold;
     int          trig;
     logic [15:0] azim;
+    int          map;
     logic [15:0] flags;
     int          dets;
     int          cells;
     bit          absent;
     int          line;
   } rpt_rec_t;
+
+  // group fields of the clutter map tap
+  typedef struct {
+    int          seq;
+    int          len;
+    int          m;
+    logic [15:0] azim;
+    int          short_flag;
+    int          lost;
+    int          line;
+  } tap_grp_t;
 
   // surviving summary whose OVERFLOW is checked once its merged sweeps pass
   typedef struct {

@@ -52,6 +52,7 @@ pipeall: opt -fast
 [files]
 rtl/include/pk_defs.vh
 rtl/include/pk_thr_sched.vh
+rtl/include/pk_cmap_link.vh
 rtl/common/pk_mul2.v
 rtl/common/pk_fifo.v
 rtl/win/pk_log2_tab.v

@@ -211,6 +211,7 @@ module pk_detector_pipe_formal #(
   logic [    PK_DEPTH_W-1:0] thr_dec_depth;
   logic                      thr_dec_first;
   logic                      thr_dec_last;
+  logic                      thr_dec_map;
 
   logic                      dec_valid;
   logic                      dec_hit;
@@ -331,6 +332,7 @@ module pk_detector_pipe_formal #(
       .rst_n               (rst_n),
       .csr_mode            (csr_mode),
       .csr_kos             (csr_kos),
+      .csr_cmap_mode       (2'd0),
       .csr_off_ca_full     (cfg_scalar_q[0]),
       .csr_off_go_full     (cfg_scalar_q[1]),
       .csr_off_so_full     (cfg_scalar_q[2]),
@@ -365,6 +367,8 @@ module pk_detector_pipe_formal #(
       .exc_valid           (exc_valid),
       .exc_threshold       (exc_threshold),
       .exc_kept            (exc_kept),
+      .map_valid           (1'b0),
+      .map_threshold       (16'd0),
       .thr_dec_valid       (thr_dec_valid),
       .thr_dec_hit         (thr_dec_hit),
       .thr_dec_range       (thr_dec_range),
@@ -372,7 +376,8 @@ module pk_detector_pipe_formal #(
       .thr_dec_threshold   (thr_dec_threshold),
       .thr_dec_depth       (thr_dec_depth),
       .thr_dec_first       (thr_dec_first),
-      .thr_dec_last        (thr_dec_last)
+      .thr_dec_last        (thr_dec_last),
+      .thr_dec_map         (thr_dec_map)
   );
 
   pk_rpt #(
@@ -396,6 +401,7 @@ module pk_detector_pipe_formal #(
       .thr_dec_depth    (thr_dec_depth),
       .thr_dec_first    (thr_dec_first),
       .thr_dec_last     (thr_dec_last),
+      .thr_dec_map      (thr_dec_map),
       .dec_valid        (dec_valid),
       .dec_hit          (dec_hit),
       .dec_range        (dec_range),

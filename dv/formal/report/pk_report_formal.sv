@@ -26,6 +26,7 @@ module pk_report_formal #(
     input logic [15:0] thr_dec_threshold,
     input logic [ 5:0] thr_dec_depth,
     input logic        thr_dec_last,
+    input logic        thr_dec_map,
 
     // registers and sink
     input logic       csr_hold,
@@ -104,6 +105,7 @@ module pk_report_formal #(
       .thr_dec_depth    (thr_dec_depth),
       .thr_dec_first    (1'b0),
       .thr_dec_last     (thr_dec_last),
+      .thr_dec_map      (thr_dec_map),
       .dec_valid        (dec_valid),
       .dec_hit          (dec_hit),
       .dec_range        (dec_range),
@@ -229,6 +231,17 @@ module pk_report_formal #(
   wire  [CNT_W-1:0] det_pos = det_ord_q - det_out_q;
   wire              det_pick_out = det_pending && !out_is_sum && det_pos == '0;
 
+  // MAP bit of the decision on the port, which carries no such field
+  logic dec_map_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dec_map_q <= 1'b0;
+    end else if (thr_dec_valid) begin
+      dec_map_q <= thr_dec_map;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       det_picked_q <= 1'b0;
@@ -241,7 +254,7 @@ module pk_report_formal #(
       det_picked_q <= 1'b1;
       det_ord_q <= det_in_q;
       det_beat0_q <= {
-        PK_REC_TYPE_DET, 1'b0, csr_mode, dec_range, dec_depth, 6'd0, dec_level, dec_threshold
+        PK_REC_TYPE_DET, 1'b0, csr_mode, dec_range, dec_depth, 5'd0, dec_map_q, dec_level, dec_threshold
       };
       det_beat1_q <= time_q;
       det_beat2_q <= {dec_seq, azim_q, 32'd0};

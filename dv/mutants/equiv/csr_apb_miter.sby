@@ -20,6 +20,7 @@ opt_clean
 [files]
 rtl/include/pk_defs.vh
 rtl/include/pk_regs.vh
+rtl/include/pk_cmap_link.vh
 rtl/csr/pk_csr_apb.v
 pk_csr_apb_gate.v
 dv/mutants/equiv/csr_apb_miter.sv

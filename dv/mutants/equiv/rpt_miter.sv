@@ -21,6 +21,7 @@ module rpt_miter (
     input logic [ 5:0] thr_dec_depth,
     input logic        thr_dec_first,
     input logic        thr_dec_last,
+    input logic        thr_dec_map,
     input logic        m_axis_tready
 );
 
@@ -61,6 +62,7 @@ module rpt_miter (
       .thr_dec_depth    (thr_dec_depth),
       .thr_dec_first    (thr_dec_first),
       .thr_dec_last     (thr_dec_last),
+      .thr_dec_map      (thr_dec_map),
       .dec_valid        (gold_out[0]),
       .dec_hit          (gold_out[1]),
       .dec_range        (gold_out[13:2]),
@@ -112,6 +114,7 @@ module rpt_miter (
       .thr_dec_depth    (thr_dec_depth),
       .thr_dec_first    (thr_dec_first),
       .thr_dec_last     (thr_dec_last),
+      .thr_dec_map      (thr_dec_map),
       .dec_valid        (gate_out[0]),
       .dec_hit          (gate_out[1]),
       .dec_range        (gate_out[13:2]),
