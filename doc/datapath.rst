@@ -120,9 +120,17 @@ ACCAD     mean(S1(d) + floor((g_d * isqrt(d * S2(d) - S1(d)^2) + 2048) / 4096),
 EXC       Section 7
 ========  ==================================================================
 
-The decision is hit = X0 > T, where X0 is the CUT's level. The reported
-depth is d in ACOSD and ACCAD, n in CA, GO, SO and OS, and the kept count in
-excision.
+The reported depth is d in ACOSD and ACCAD, n in CA, GO, SO and OS, and the
+kept count in excision.
+
+With the clutter map return (valid bit v and threshold M_T of the cell) and
+DET_CFG.CMAP_MODE c, the threshold used is
+
+* T_u = M_T and MAP = 1 when v = 1 and either c = 2, or c = 1 and M_T > T,
+* T_u = T and MAP = 0 otherwise, which includes every cell with c = 0.
+
+The decision is hit = X0 > T_u, where X0 is the CUT's level, and T_u is the
+threshold reported. M_T is used as given, without saturation or rounding.
 
 7 Excision
 ==========

@@ -25,11 +25,13 @@ Unit          Contents
 pk_ing        AXI4-Stream input, trigger time, square-law power, saturating
               integration, the two banks, ownership and descriptors, errors
 pk_win        Detector sequencer, bank fetches, log2 converter, edge flags
+pk_win_tap    Clutter map tap, registered from the slot beat, with the
+              group fields latched at ``win_take``
 pk_rank       Leading and lagging sorters, running sums, descending walk
 pk_cen        Censoring tests, three depths per cycle, depth selection
 pk_exc        Excision greater-of loop
-pk_thr        Mode selection, delay matching, excision hand-off and decision
-              compare, around ``pk_thr_early`` (CA, GO, SO and OS thresholds)
+pk_thr        Mode selection, delay matching, excision hand-off, map return
+              and decision compare, around ``pk_thr_early`` (CA, GO, SO and OS thresholds)
               and ``pk_thr_cens`` (ACOSD and ACCAD thresholds)
 pk_rpt        Decision port, records, FIFOs, per-sweep counts, histogram
 pk_csr        APB4 registers, shadow and active sets, counters, interrupt
@@ -58,6 +60,8 @@ Shared include files are ``rtl/include/pk_defs.vh`` (formats, mode codes,
 flags and the latency figures) and ``rtl/include/pk_regs.vh`` (the register
 map). The three threshold modules also share ``rtl/include/pk_thr_sched.vh``,
 which holds their widths and the stage schedule up to the decision cycle.
+``rtl/include/pk_cmap_link.vh`` holds the return latency PK_CMAP_LAT, the tap
+widths and the CMAP_MODE codes, and is read by the clutter map as well.
 Every latency figure in ``pk_defs.vh`` is exact and independent of data,
 mode and depth.
 
@@ -90,7 +94,9 @@ Clear beat to ``pk_rank``                       9
 Prologue loads of lagging cells G+1 .. G+K-1    10 .. K+8
 Bank read of the CUT r                          32 + 8r
 Slot update beat (``win_upd_slot``)             41 + 8r
+Tap beat (``tap_valid``)                        42 + 8r
 First walk beat (``rank_walk_first``)           47 + 8r
+Map return captured (``map_capture``)           48 + 8r
 Depth from ``pk_cen`` (``cen_valid``)           63 + 8r
 Excision threshold (``exc_valid``)              54 + 8r
 Decision from ``pk_thr`` (``thr_dec_valid``)    84 + 8r
@@ -161,11 +167,35 @@ next pulse. ``pk_thr`` issues ``thr_dec_valid`` exactly ``PK_THR_LAT`` cycles
 after ``rank_walk_first`` in every mode, and ``pk_rpt`` drives the decision
 port ``PK_RPT_LAT`` cycles later.
 
-3.5 Registers to units
+3.5 Clutter map tap and return
+------------------------------
+
+``pk_win_tap`` registers the slot beat's CUT fields, so ``tap_valid`` follows
+``win_upd_slot`` by ``PK_TAP_LAT`` (1) cycle, and holds them until the next
+beat. It latches the descriptor's L, M, azimuth, sequence number and flags
+at ``win_take``. The previous sweep has made its last decision by then, so
+the group fields never change under a tap beat.
+
+The return of a slot arrives AT_MAP = PK_TAP_LAT + PK_CMAP_LAT -
+PK_RANK_LAT = 1 cycle after ``rank_walk_first`` (``map_capture``), long
+before the CFAR threshold. ``pk_thr`` therefore compares it with the CUT
+level, which it holds from ``rank_walk_first``, and decodes CMAP_MODE in the
+capture cycle. The four results (map forced, map if greater, map hit and the
+map threshold) ride a ``pk_thr_hold`` chain of HOPS_MAP = 4 hops to the
+decision cycle. There the CFAR hit and the compare of the map threshold with
+the CFAR threshold run side by side, and one select picks the threshold, the
+hit and the MAP bit. The path from the mode select of the CFAR threshold to
+the decision register gains one 16-bit compare and one 2-to-1 select. The
+capture cycle must lie between 1 and ``PK_THR_LAT`` - 2, which
+``pk_thr_chk`` checks at the start of simulation, so PK_CMAP_LAT can range from 6 to 40
+without a change to the schedule. ``pk_rpt`` registers the MAP bit with the
+decision and places it in bit 32 of the record's first beat.
+
+3.6 Registers to units
 ----------------------
 
-``csr_mode``, ``csr_dir``, ``csr_n``, ``csr_p``, ``csr_kos``, ``csr_g``, the
-scalar constants and the per-depth tables are the active set. Table entry k
+``csr_mode``, ``csr_dir``, ``csr_n``, ``csr_p``, ``csr_kos``, ``csr_g``,
+``csr_cmap_mode``, the scalar constants and the per-depth tables are the active set. Table entry k
 of ``csr_cen_full`` sits at bits ``[(k-1)*20 +: 20]`` for k = 1 .. N_max-1,
 entry d of ``csr_thr_full`` at ``[(d-1)*20 +: 20]`` for d = 1 .. N_max, and
 the edge tables likewise up to K_max-1 and K_max. ``csr_ing_m`` is the M for
@@ -173,7 +203,7 @@ a group that starts in this cycle and ``csr_ing_tag`` says that such a group
 takes the commit tag. ``pk_ing`` pulses ``ing_group_start`` when a group
 starts and ``ing_tag_drop`` when it discards a tagged group.
 
-3.6 Reports
+3.7 Reports
 -----------
 
 ``pk_rpt`` latches the descriptor fields at ``win_take``. ``rpt_busy`` is high

@@ -60,6 +60,19 @@ dec_depth          6      out   Reported depth
 dec_first          1      out   First cell of the sweep
 dec_last           1      out   Last cell of the sweep
 dec_seq            16     out   Group sequence number
+tap_valid          1      out   Clutter map tap beat, one cycle per cell
+tap_range          12     out   Range index r of the tapped cell
+tap_level          16     out   Level X0 of the tapped cell, Q6.10
+tap_first          1      out   First cell of the group (r = 0)
+tap_last           1      out   Last cell of the group (r = L-1)
+tap_len            13     out   Sweep length L of the group
+tap_m              5      out   Integration count M of the group
+tap_azim           16     out   Azimuth tag of the group
+tap_seq            16     out   Group sequence number
+tap_short          1      out   SHORT flag of the group
+tap_lost           1      out   NO_TRIG or OVERRUN flag of the group
+map_valid          1      in    Map threshold of the tapped cell is valid
+map_threshold      16     in    Map threshold, Q6.10
 m_axis_tvalid      1      out   Report beat valid
 m_axis_tready      1      in    Report beat accepted when both are high
 m_axis_tdata       64     out   Report beat (Section 6)
@@ -210,6 +223,65 @@ edge row of constants applies.
 fields are valid in that cycle. ``dec_depth`` is the censoring depth d in
 ACOSD and ACCAD, the window size n in CA, GO, SO and OS, and the number of
 kept reference cells in EXC. ``dec_seq`` is the group sequence number.
+``dec_threshold`` is the threshold used for the decision (Section 4.4).
+
+4.4 Clutter map link
+--------------------
+
+A clutter map can be attached to the tap and return ports. The tap presents
+every cell of every sweep once, in range order, and the map answers each tap
+beat with a threshold of its own, which the detector combines with the CFAR
+threshold T as DET_CFG.CMAP_MODE selects. A detector without a map ties
+``map_valid`` low and leaves the tap open.
+
+``tap_valid`` is high for one cycle per cell, and the beats of a sweep are
+exactly 8 cycles apart. ``tap_level`` equals the ``dec_level`` of the same
+cell and ``tap_seq`` its ``dec_seq``. The group fields (``tap_len``,
+``tap_m``, ``tap_azim``, ``tap_seq``, ``tap_short`` and ``tap_lost``) are
+those of the group the sweep detects and are constant over the sweep.
+``tap_short`` is the group's SHORT flag and ``tap_lost`` is set when the
+group carries NO_TRIG or OVERRUN. The tap fields hold their values between
+beats and have no meaning while ``tap_valid`` is low.
+
+The map must answer a tap beat exactly PK_CMAP_LAT = 6 cycles after it,
+with ``map_valid`` and ``map_threshold`` in that cycle. The detector samples
+the return in that cycle only and ignores both inputs in every other cycle.
+PK_CMAP_LAT is defined in ``rtl/include/pk_cmap_link.vh``, which the map
+reads too.
+
+The timing of cell r is given in the table below, in cycles after the start
+of its sweep. Every figure holds for every N, G, mode, depth and CMAP_MODE,
+with or without a map.
+
+==================================================  ============
+Event                                               Cycle
+==================================================  ============
+Cell r read out of the sweep buffer                 32 + 8r
+Tap beat of cell r                                  42 + 8r
+Return of cell r sampled                            48 + 8r
+Decision of cell r on ``dec_valid``                 85 + 8r
+==================================================  ============
+
+The tap beat of a cell thus comes 43 cycles before its decision, and the
+decision latency D, from the cell's read out of the sweep buffer to its
+decision, stays 53 cycles.
+
+The threshold used for a decision is given in the table below, where T is
+the CFAR threshold of the mode (Section 4.2) and M_T is ``map_threshold``.
+
+==========  ===============================================================
+CMAP_MODE   Threshold used
+==========  ===============================================================
+0           T. The return is ignored.
+1           M_T when ``map_valid`` is set and M_T > T, otherwise T
+2           M_T when ``map_valid`` is set, otherwise T
+==========  ===============================================================
+
+The decision is hit = X0 > threshold used. ``dec_threshold`` and the
+threshold field of the detection record carry the threshold used, and the
+record's MAP bit is set when it is M_T. ``dec_depth`` is the depth of the
+CFAR threshold in every case. CMAP_MODE belongs to the shadow set, so it
+changes only at a commit and a sweep uses one mode throughout.
 
 5 Reports
 =========
@@ -231,8 +303,9 @@ Beat   Bits     Field
 0      59:56    Mode code
 0      55:44    Range index
 0      43:38    Reported depth
+0      32       MAP, the threshold came from the clutter map
 0      31:16    Cell level
-0      15:0     Threshold
+0      15:0     Threshold used
 1      63:0     Trigger time
 2      63:48    Group sequence number
 2      47:32    Azimuth tag
@@ -345,7 +418,8 @@ Offset  Name             Type   Reset         Description
 0x000   ID               RO     0x504B4346    Block identifier
 0x004   CTRL             RW     0             ENABLE, COMMIT, HOLD
 0x008   STATUS           RO     0             Banks, detector, commit, hold
-0x00C   DET_CFG          SH     see 7.3       Mode, direction, G, N, p, kos
+0x00C   DET_CFG          SH     see 7.3       Mode, direction, G, N, p, kos,
+                                              CMAP_MODE
 0x010   INTEG            SH     1             [4:0] M
 0x014   SWEEP_LEN        LIVE   L_max         [12:0] L
 0x018   ACT_CFG          RO     see 7.3       Active DET_CFG
@@ -407,6 +481,8 @@ Bits     Name   Reset       Legal values
 13:8     N      N_max       even, 8 .. N_max
 21:16    P      N_max/2     N/2 .. N-4
 29:24    KOS    3N_max/4    N/2 .. N
+31:30    CMAP   0           0 CFAR alone, 1 greater of CFAR and map, 2 map
+                            (Section 4.4)
 =======  =====  ==========  ================================================
 
 A write with any field outside its range is refused. INTEG.M must be 1 to 16
@@ -511,7 +587,7 @@ Reset clears every control state, bank ownership, written-length marks,
 counters, FIFOs and queues, and loads the reset values of Section 7. RAM
 contents are not cleared and are never read before they are written. While
 ``rst_n`` is low, ``s_axis_tready``, ``m_axis_tvalid``, ``dec_valid``,
-``pready`` and ``irq`` are low. After ``rst_n`` rises, the block accepts an
+``tap_valid``, ``pready`` and ``irq`` are low. After ``rst_n`` rises, the block accepts an
 APB access from the first cycle in which ``pready`` is high and an input
 beat from the first cycle in which ``s_axis_tready`` is high. A reset in
 mid-traffic discards every group, sweep and record in flight.

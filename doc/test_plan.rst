@@ -16,6 +16,17 @@ with them bit for bit, together with the register reads and ``pslverr``
 values that the case expects. The port checker and the unit checkers run
 their assertions throughout.
 
+Every case also checks the clutter map tap. The model writes the group
+fields of every sweep (``tap_exp.txt``), and each tap beat is compared with
+the next expected cell (sequence number, range, level, first and last) and
+with its group's L, M, azimuth, SHORT and lost flags. A responder in the
+testbench stands in for the clutter map. It answers every tap beat exactly
+PK_CMAP_LAT cycles later from the case's return plan (``map.txt``, one line
+per cell with sequence number, range, validity and threshold), and drives
+``map_valid`` low and a random threshold in every other cycle. A case without
+a plan gets no valid return, which is the tied-low return of a detector
+without a map.
+
 Each feature has a cover point in the bound checker ``pk_cfar_cov``. ``make
 coverage`` runs every case on a coverage build, merges the runs, and fails
 when line or branch coverage of ``rtl/`` is below 90%, an exclusion lacks a
@@ -130,6 +141,43 @@ recip_depths           Reciprocal entries 37 to 44, in CA at N = 40, 42 and
                        44 and in ACCAD forward at depths 37 to 43
 thr_saturation         Thresholds of every mode saturated at 0xFFFF
 =====================  =======================================================
+
+2.5 Clutter map link
+--------------------
+
+The case ``cmap_modes`` runs sweeps of L = 64 in CMAP_MODE 0, 1 and 2, in CA,
+OS, ACCAD and EXC, at M = 1 and 2. Its return plan gives some groups a
+valid return and others an invalid one, in which case the thresholds are
+still driven and must be ignored. The map thresholds of a valid group are
+drawn per cell from the CFAR threshold, one above and one below it, the cell
+level and one either side of it, 0, 0xFFFF and random codes, so that both
+choices of mode 1, ties included, and both hit outcomes of the map
+threshold occur. A write of CMAP_MODE 3 is refused and both DET_CFG and
+ACT_CFG read back unchanged. At the end, mode 1 is committed while the
+detector runs a sweep in mode 2, and the next group takes the new mode.
+Decisions, thresholds and the MAP bit of every record are checked against
+the model, and mode 0 with a valid return gives the decisions of the CFAR
+detector alone.
+
+=====================  ==================  ===================================
+Cover point            Case                Feature
+=====================  ==================  ===================================
+c_cmap_cfar_valid      cmap_modes          Valid return in mode 0, ignored
+c_cmap_max_valid       cmap_modes          Valid return in mode 1
+c_cmap_map_valid       cmap_modes          Valid return in mode 2
+c_cmap_max_map         cmap_modes          Mode 1 takes the map threshold
+c_cmap_max_cfar        cmap_modes          Mode 1 keeps the CFAR threshold
+c_cmap_invalid         cmap_modes          Invalid return in mode 1 or 2
+c_map_return           cmap_modes          Return beat at the port
+c_tap_sweep_end        smoke_ca            Last tap beat of a sweep
+=====================  ==================  ===================================
+
+The port checker asserts the tap protocol in every run: beats exactly 8
+cycles apart within a sweep, ``tap_first`` and ``tap_last`` at ranges 0 and
+L-1, ranges in order, the group fields constant over a sweep, sequence
+numbers in order, and the decision of each tapped cell 43 cycles after its
+tap beat with the same range, level and sequence number. It also asserts
+that ``map_valid`` is high only PK_CMAP_LAT cycles after a tap beat.
 
 3 Input and integration
 =======================

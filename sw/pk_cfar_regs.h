@@ -116,6 +116,8 @@
 #define PK_CFG_P_MASK           0x003F0000u
 #define PK_CFG_KOS_SHIFT        24u
 #define PK_CFG_KOS_MASK         0x3F000000u
+#define PK_CFG_CMAP_SHIFT       30u
+#define PK_CFG_CMAP_MASK        0xC0000000u
 
 #define PK_CFG(mode, dir, g, n, p, kos)                                  \
     ((((uint32_t)(mode) << PK_CFG_MODE_SHIFT) & PK_CFG_MODE_MASK) |      \
@@ -135,6 +137,13 @@
 
 #define PK_DIR_FORWARD          0u
 #define PK_DIR_BACKWARD         1u
+
+/* CMAP_MODE, ORed into a PK_CFG word */
+#define PK_CFG_CMAP(cmap)       (((uint32_t)(cmap) << PK_CFG_CMAP_SHIFT) & PK_CFG_CMAP_MASK)
+
+#define PK_CMAP_CFAR            0u
+#define PK_CMAP_MAX             1u
+#define PK_CMAP_MAP             2u
 
 /* ----------------------------------------------------------------------------
  * Field widths of the other registers
@@ -198,6 +207,8 @@
 #define PK_DET_RANGE_MASK       0xFFFull
 #define PK_DET_DEPTH_SHIFT      38u
 #define PK_DET_DEPTH_MASK       0x3Full
+#define PK_DET_MAP_SHIFT        32u
+#define PK_DET_MAP_MASK         0x1ull
 #define PK_DET_LEVEL_SHIFT      16u
 #define PK_DET_LEVEL_MASK       0xFFFFull
 #define PK_DET_THR_SHIFT        0u
