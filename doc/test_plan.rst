@@ -168,8 +168,6 @@ c_cmap_map_valid       cmap_modes          Valid return in mode 2
 c_cmap_max_map         cmap_modes          Mode 1 takes the map threshold
 c_cmap_max_cfar        cmap_modes          Mode 1 keeps the CFAR threshold
 c_cmap_invalid         cmap_modes          Invalid return in mode 1 or 2
-c_map_return           cmap_modes          Return beat at the port
-c_tap_sweep_end        smoke_ca            Last tap beat of a sweep
 =====================  ==================  ===================================
 
 The port checker asserts the tap protocol in every run: beats exactly 8
@@ -371,12 +369,10 @@ c_sweep_done           quad_instances      Sweeps complete in four
 7 Results
 =========
 
-The figures below were measured by ``make coverage`` from a clean clone on
-eight cores, over all 32 runs: the 26 named cases, the three reset tests,
-``same_cycle``, ``smoke_ca_random`` and ``reset_defaults_random``. Every run
-passed. The whole target took 2 minutes 46 seconds, of which the case
-generation and the two coverage builds took about 1 minute 30 seconds and
-the runs and the report the rest.
+The figures below were measured by ``make coverage`` with two jobs, over
+all 33 runs: the 27 named cases, the three reset tests, ``same_cycle``,
+``smoke_ca_random`` and ``reset_defaults_random``. Every run passed. The
+run time was not measured, because other jobs loaded the machine.
 
 The line and branch figures per unit are given in the table below, with
 the two exclusions applied.
@@ -384,19 +380,19 @@ the two exclusions applied.
 ========  ================  ================
 Unit      Lines             Branches
 ========  ================  ================
-cen       147/147   100.0%  48/48    100.0%
+cen       151/151   100.0%  50/50    100.0%
 common    35/35     100.0%  18/18    100.0%
-csr       298/299    99.7%  92/92    100.0%
+csr       309/310    99.7%  94/94    100.0%
 exc       103/103   100.0%  38/38    100.0%
-ing       274/274   100.0%  94/94    100.0%
+ing       277/277   100.0%  94/94    100.0%
 rank      290/290   100.0%  56/56    100.0%
-rpt       151/151   100.0%  39/40     97.5%
-thr       226/226   100.0%  70/70    100.0%
-win       397/397   100.0%  61/61    100.0%
-Total     1921/1922  99.9%  516/517   99.8%
+rpt       162/162   100.0%  47/48     97.9%
+thr       233/233   100.0%  76/76    100.0%
+win       450/450   100.0%  75/75    100.0%
+Total     2010/2011  99.9%  548/549   99.8%
 ========  ================  ================
 
-All 90 cover points are hit, each by every case named for it in Sections 2
+All 96 cover points are hit, each by every case named for it in Sections 2
 to 6. The counter and copy reads of Section 5.4 are sampled in their setup
 cycle, where the read samples its register.
 
