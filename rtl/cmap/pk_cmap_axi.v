@@ -171,7 +171,6 @@ module pk_cmap_axi (
   // Row read
   // ===========================================================================
   reg rd_active_q;
-  reg rd_fin_q;
   reg rd_err_q;
   reg [BIN_W-1:0] rd_bin_q;
   reg [CACHE_W-1:0] rd_cache_q;
@@ -222,7 +221,6 @@ module pk_cmap_axi (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rd_active_q     <= 1'b0;
-      rd_fin_q        <= 1'b0;
       rd_done         <= 1'b0;
       rd_err_q        <= 1'b0;
       rd_bin_q        <= {BIN_W{1'b0}};
@@ -232,8 +230,7 @@ module pk_cmap_axi (
       rd_issue_left_q <= {BEATS_W{1'b0}};
       rd_recv_left_q  <= {BEATS_W{1'b0}};
     end else begin
-      rd_fin_q <= r_row_end;
-      rd_done  <= rd_fin_q;
+      rd_done <= r_row_end;
 
       if (rd_cmd_take) begin
         rd_active_q     <= 1'b1;
@@ -245,7 +242,7 @@ module pk_cmap_axi (
         rd_issue_left_q <= rd_cmd_beats;
         rd_recv_left_q  <= rd_cmd_beats;
       end else begin
-        if (rd_fin_q) begin
+        if (r_row_end) begin
           rd_active_q <= 1'b0;
         end
         if (ar_load) begin

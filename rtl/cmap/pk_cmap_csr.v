@@ -149,17 +149,36 @@ module pk_cmap_csr (
   // ---------------------------------------------------------------------------
   // Range checks
   // ---------------------------------------------------------------------------
+  // 4 KiB pages of a map of 2^AB rows, for AB of 4 to 10
+  function automatic [CMAP_BASE_W:0] map_pages;
+    input [CMAP_AB_W-1:0] ab;
+    begin
+      map_pages = {{CMAP_BASE_W{1'b0}}, 1'b1} << (ab - 1'b1);
+    end
+  endfunction
+
+  reg [CMAP_BASE_W-1:0] csr_base_q;
+
   // A configuration write with a bit set outside its fields fails the check.
   wire [CMAP_RS_W-1:0] wr_rs = pwdata[CMAP_GEOM_RS_LSB+:CMAP_RS_W];
   wire [CMAP_AB_W-1:0] wr_ab = pwdata[CMAP_GEOM_AB_LSB+:CMAP_AB_W];
   wire [CMAP_LEARN_W-1:0] wr_learn = pwdata[CMAP_UPDATE_LEARN_LSB+:CMAP_LEARN_W];
 
-  wire base_legal = (pwdata[BASE_LSB-1:0] == 0);
+  // The map must end at or below 2^32. It spans 2^(AB-1) pages of 4 KiB,
+  // and BASE and GEOM are each checked against the other's register.
+  wire [CMAP_BASE_W:0] map_end_base = {1'b0, pwdata[DW-1:BASE_LSB]} + map_pages(csr_ab);
+  wire [CMAP_BASE_W:0] map_end_geom = {1'b0, csr_base_q} + map_pages(wr_ab);
+  wire [CMAP_BASE_W:0] map_end_max = {1'b1, {CMAP_BASE_W{1'b0}}};
+
+  wire base_legal = (pwdata[BASE_LSB-1:0] == 0) && (map_end_base <= map_end_max);
   wire geom_legal = ((pwdata & ~GEOM_MASK) == 0) && (wr_rs <= CMAP_RS_MAX) &&
-      (wr_ab >= CMAP_AB_MIN) && (wr_ab <= CMAP_AB_MAX);
+      (wr_ab >= CMAP_AB_MIN) && (wr_ab <= CMAP_AB_MAX) && (map_end_geom <= map_end_max);
   wire update_legal = ((pwdata & ~UPDATE_MASK) == 0) && (wr_learn >= CMAP_LEARN_MIN);
   wire offset_legal = ((pwdata & ~OFFSET_MASK) == 0);
-  wire attr_legal = ((pwdata & ~ATTR_MASK) == 0);
+  // A non-modifiable memory type may be neither allocating nor cacheable
+  wire wr_modifiable = pwdata[CMAP_ATTR_CACHE_LSB+1];
+  wire [1:0] wr_allocate = pwdata[CMAP_ATTR_CACHE_LSB+2+:2];
+  wire attr_legal = ((pwdata & ~ATTR_MASK) == 0) && (wr_modifiable || (wr_allocate == 2'b00));
 
   reg wr_legal;
 
@@ -236,8 +255,6 @@ module pk_cmap_csr (
   // ---------------------------------------------------------------------------
   // Configuration
   // ---------------------------------------------------------------------------
-  reg [CMAP_BASE_W-1:0] csr_base_q;
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       csr_base_q  <= CMAP_RST_BASE;
