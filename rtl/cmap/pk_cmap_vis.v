@@ -1,0 +1,1152 @@
+// =============================================================================
+// pk_cmap_vis.v : azimuth visits, row buffers and update hand-off
+// =============================================================================
+
+module pk_cmap_vis (
+    clk,
+    rst_n,
+    tap_valid,
+    tap_first,
+    tap_len,
+    tap_m,
+    tap_azim,
+    tap_seq,
+    tap_short,
+    tap_lost,
+    s1_valid,
+    s1_first,
+    s1_last,
+    csr_enable,
+    csr_clear,
+    csr_base,
+    csr_rs,
+    csr_ab,
+    csr_k,
+    csr_learn,
+    csr_offset,
+    csr_axcache,
+    csr_axprot,
+    dec_beat,
+    dec_load,
+    dec_valid,
+    dec_acc,
+    dec_acc_first,
+    dec_buf,
+    dec_acc_sel,
+    dec_rs,
+    dec_offset,
+    cell_acc_busy,
+    cnt_clear,
+    cnt_look_bin,
+    cnt_look_valid,
+    cnt_rd_en,
+    cnt_rd_ready,
+    cnt_rd_bin,
+    cnt_rd_count,
+    cnt_set_en,
+    cnt_set_bin,
+    cnt_set_count,
+    cnt_kill_en,
+    cnt_kill_bin,
+    axi_axcache,
+    axi_axprot,
+    rd_cmd_valid,
+    rd_cmd_ready,
+    rd_cmd_addr,
+    rd_cmd_beats,
+    rd_cmd_bin,
+    rd_done,
+    rd_done_err,
+    wr_cmd_valid,
+    wr_cmd_ready,
+    wr_cmd_addr,
+    wr_cmd_beats,
+    wr_cmd_bin,
+    wr_done,
+    wr_done_err,
+    own_fill_buf,
+    own_upd_run,
+    own_upd_buf,
+    own_upd_acc,
+    own_wout_buf,
+    zero_en,
+    zero_buf,
+    zero_addr,
+    upd_start,
+    upd_cells,
+    upd_groups,
+    upd_k,
+    upd_count,
+    upd_done,
+    ev_group,
+    ev_mapped,
+    ev_unmapped,
+    ev_not_acc,
+    ev_oversize,
+    ev_flagged,
+    ev_acc_held,
+    ev_visit,
+    st_enabled,
+    st_visit,
+    st_upd_busy,
+    st_row_busy,
+    grp_event,
+    grp_seq,
+    grp_bin,
+    grp_mapped,
+    grp_valid,
+    grp_accumulated,
+    vis_event,
+    vis_bin,
+    vis_groups,
+    vis_read_err
+);
+
+  `include "pk_cmap_link.vh"
+  `include "pk_cmap_defs.vh"
+
+  // ---------------------------------------------------------------------------
+  // Sizes and states
+  // ---------------------------------------------------------------------------
+  localparam BIN_W = CMAP_BIN_W;
+  localparam COUNT_W = CMAP_COUNT_W;
+  localparam GROUPS_W = CMAP_GROUPS_W;
+  localparam CELLS_W = CMAP_CELLS_W;
+  localparam BASE_W = CMAP_BASE_W;
+  localparam AW = CMAP_AXI_AW;
+  localparam NB = 3;  // row buffers
+  localparam BUF_W = 2;
+  localparam TAP_CELLS_W = PK_CMAP_LEN_W;  // n before the oversize check
+  localparam GEO_W = CMAP_RS_W + CMAP_AB_W + BASE_W + PK_CMAP_LEN_W + PK_CMAP_M_W;
+  localparam EV_DELAY = PK_CMAP_LAT - 1;  // group events reach the counters at t + 6
+
+  localparam [GROUPS_W-1:0] VISIT_MAX = CMAP_VISIT_MAX;
+  localparam [COUNT_W-1:0] COUNT_MAX = CMAP_COUNT_MAX;
+  localparam [TAP_CELLS_W-1:0] CELLS_MAX = CMAP_CELLS_MAX;
+  localparam [BIN_W-1:0] STEP_RESET = 1;
+
+  localparam ENG_W = 3;
+  localparam [ENG_W-1:0] ENG_IDLE = 3'd0;  // no row request taken
+  localparam [ENG_W-1:0] ENG_LOOK = 3'd1;  // count read issued
+  localparam [ENG_W-1:0] ENG_DEC = 3'd2;  // count known
+  localparam [ENG_W-1:0] ENG_REQ = 3'd3;  // row read offered
+  localparam [ENG_W-1:0] ENG_FILL = 3'd4;  // row read in flight
+
+  // ---------------------------------------------------------------------------
+  // Ports
+  // ---------------------------------------------------------------------------
+  input wire clk;
+  input wire rst_n;
+  input wire tap_valid;
+  input wire tap_first;
+  input wire [PK_CMAP_LEN_W-1:0] tap_len;
+  input wire [PK_CMAP_M_W-1:0] tap_m;
+  input wire [PK_CMAP_AZ_W-1:0] tap_azim;
+  input wire [PK_CMAP_SEQ_W-1:0] tap_seq;
+  input wire tap_short;
+  input wire tap_lost;
+  input wire s1_valid;
+  input wire s1_first;
+  input wire s1_last;
+  input wire csr_enable;
+  input wire csr_clear;
+  // BASE is 4 KiB aligned, so its low bits are zero.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [AW-1:0] csr_base;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [CMAP_RS_W-1:0] csr_rs;
+  input wire [CMAP_AB_W-1:0] csr_ab;
+  input wire [CMAP_K_W-1:0] csr_k;
+  input wire [CMAP_LEARN_W-1:0] csr_learn;
+  input wire [CMAP_OFFSET_W-1:0] csr_offset;
+  input wire [CMAP_AXI_CACHE_W-1:0] csr_axcache;
+  input wire [CMAP_AXI_PROT_W-1:0] csr_axprot;
+  output wire dec_beat;
+  output wire dec_load;
+  output wire dec_valid;
+  output wire dec_acc;
+  output wire dec_acc_first;
+  output wire [BUF_W-1:0] dec_buf;
+  output wire dec_acc_sel;
+  output wire [CMAP_RS_W-1:0] dec_rs;
+  output wire [CMAP_OFFSET_W-1:0] dec_offset;
+  input wire [1:0] cell_acc_busy;
+  output wire cnt_clear;
+  output wire [BIN_W-1:0] cnt_look_bin;
+  input wire cnt_look_valid;
+  output wire cnt_rd_en;
+  input wire cnt_rd_ready;
+  output wire [BIN_W-1:0] cnt_rd_bin;
+  input wire [COUNT_W-1:0] cnt_rd_count;
+  output wire cnt_set_en;
+  output wire [BIN_W-1:0] cnt_set_bin;
+  output wire [COUNT_W-1:0] cnt_set_count;
+  output wire cnt_kill_en;
+  output wire [BIN_W-1:0] cnt_kill_bin;
+  output wire [CMAP_AXI_CACHE_W-1:0] axi_axcache;
+  output wire [CMAP_AXI_PROT_W-1:0] axi_axprot;
+  output wire rd_cmd_valid;
+  input wire rd_cmd_ready;
+  output wire [AW-1:0] rd_cmd_addr;
+  output wire [CMAP_BEATS_W-1:0] rd_cmd_beats;
+  output wire [BIN_W-1:0] rd_cmd_bin;
+  input wire rd_done;
+  input wire rd_done_err;
+  output wire wr_cmd_valid;
+  input wire wr_cmd_ready;
+  output wire [AW-1:0] wr_cmd_addr;
+  output wire [CMAP_BEATS_W-1:0] wr_cmd_beats;
+  output wire [BIN_W-1:0] wr_cmd_bin;
+  input wire wr_done;
+  input wire wr_done_err;
+  output wire [BUF_W-1:0] own_fill_buf;
+  output wire own_upd_run;
+  output wire [BUF_W-1:0] own_upd_buf;
+  output wire own_upd_acc;
+  output wire [BUF_W-1:0] own_wout_buf;
+  output wire zero_en;
+  output wire [BUF_W-1:0] zero_buf;
+  output wire [CMAP_BEAT_W-1:0] zero_addr;
+  output wire upd_start;
+  output wire [CELLS_W-1:0] upd_cells;
+  output wire [GROUPS_W-1:0] upd_groups;
+  output wire [CMAP_K_W-1:0] upd_k;
+  output wire [COUNT_W-1:0] upd_count;
+  input wire upd_done;
+  output wire ev_group;
+  output wire ev_mapped;
+  output wire ev_unmapped;
+  output wire ev_not_acc;
+  output wire ev_oversize;
+  output wire ev_flagged;
+  output wire ev_acc_held;
+  output wire ev_visit;
+  output wire st_enabled;
+  output wire st_visit;
+  output wire st_upd_busy;
+  output wire st_row_busy;
+  output reg grp_event;
+  output reg [PK_CMAP_SEQ_W-1:0] grp_seq;
+  output reg [BIN_W-1:0] grp_bin;
+  output reg grp_mapped;
+  output reg grp_valid;
+  output reg grp_accumulated;
+  output reg vis_event;
+  output reg [BIN_W-1:0] vis_bin;
+  output reg [GROUPS_W-1:0] vis_groups;
+  output reg vis_read_err;
+
+  integer i;
+
+  // ===========================================================================
+  // Group fields at the first cell
+  // ===========================================================================
+  // The bin and n are formed from the tap and the registers in the cycle of
+  // the first cell, so that the lookup in the next cycle starts from flops.
+  wire [4:0] tap_shift = 5'd16 - {1'b0, csr_ab};
+  // AB is at most 10, so the upper bits are zero.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [PK_CMAP_AZ_W-1:0] tap_azim_shifted = tap_azim >> tap_shift;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [BIN_W-1:0] tap_bin = tap_azim_shifted[BIN_W-1:0];
+  wire [TAP_CELLS_W:0] tap_len_up = {1'b0, tap_len} +
+      ({{TAP_CELLS_W{1'b0}}, 1'b1} << csr_rs) - 1'b1;
+  // n is at most 4,096.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [TAP_CELLS_W:0] tap_cells_wide = tap_len_up >> csr_rs;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [TAP_CELLS_W-1:0] tap_cells = tap_cells_wide[TAP_CELLS_W-1:0];
+  wire tap_take = tap_valid && tap_first;
+
+  reg [BIN_W-1:0] s1_bin_q;
+  reg [TAP_CELLS_W-1:0] s1_cells_q;
+  reg [PK_CMAP_LEN_W-1:0] s1_len_q;
+  reg [PK_CMAP_M_W-1:0] s1_m_q;
+  reg [PK_CMAP_SEQ_W-1:0] s1_seq_q;
+  reg s1_short_q;
+  reg s1_lost_q;
+  reg s1_enable_q;
+  reg [BASE_W-1:0] s1_base_q;
+  reg [CMAP_RS_W-1:0] s1_rs_q;
+  reg [CMAP_AB_W-1:0] s1_ab_q;
+  reg [CMAP_K_W-1:0] s1_k_q;
+  reg [CMAP_LEARN_W-1:0] s1_learn_q;
+  reg [CMAP_OFFSET_W-1:0] s1_offset_q;
+  reg [CMAP_AXI_CACHE_W-1:0] s1_cache_q;
+  reg [CMAP_AXI_PROT_W-1:0] s1_prot_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_bin_q    <= {BIN_W{1'b0}};
+      s1_cells_q  <= {TAP_CELLS_W{1'b0}};
+      s1_len_q    <= {PK_CMAP_LEN_W{1'b0}};
+      s1_m_q      <= {PK_CMAP_M_W{1'b0}};
+      s1_seq_q    <= {PK_CMAP_SEQ_W{1'b0}};
+      s1_short_q  <= 1'b0;
+      s1_lost_q   <= 1'b0;
+      s1_enable_q <= 1'b0;
+      s1_base_q   <= CMAP_RST_BASE;
+      s1_rs_q     <= CMAP_RST_RS;
+      s1_ab_q     <= CMAP_RST_AB;
+      s1_k_q      <= CMAP_RST_K;
+      s1_learn_q  <= CMAP_RST_LEARN;
+      s1_offset_q <= CMAP_RST_OFFSET;
+      s1_cache_q  <= CMAP_RST_CACHE;
+      s1_prot_q   <= CMAP_RST_PROT;
+    end else if (tap_take) begin
+      s1_bin_q    <= tap_bin;
+      s1_cells_q  <= tap_cells;
+      s1_len_q    <= tap_len;
+      s1_m_q      <= tap_m;
+      s1_seq_q    <= tap_seq;
+      s1_short_q  <= tap_short;
+      s1_lost_q   <= tap_lost;
+      s1_enable_q <= csr_enable;
+      s1_base_q   <= csr_base[AW-1:AW-BASE_W];
+      s1_rs_q     <= csr_rs;
+      s1_ab_q     <= csr_ab;
+      s1_k_q      <= csr_k;
+      s1_learn_q  <= csr_learn;
+      s1_offset_q <= csr_offset;
+      s1_cache_q  <= csr_axcache;
+      s1_prot_q   <= csr_axprot;
+    end
+  end
+
+  // ===========================================================================
+  // State
+  // ===========================================================================
+  // Groups and the open visit
+  reg grp_open_q;  // an accepted group is between its first and last beat
+  reg grp_live_q;  // ... and is not oversize
+  reg vis_open_q;
+  reg [BIN_W-1:0] vis_bin_q;
+  reg vis_acc_q;  // accumulator of the visit
+  reg [GROUPS_W-1:0] vis_groups_q;  // groups of the visit, to VISIT_MAX
+  reg [GROUPS_W-1:0] vis_g_q;  // groups accumulated
+  reg vis_drop_q;  // CLEAR seen while a group was open
+  reg vis_complete_q;  // the visit has taken its row's count
+  reg [COUNT_W-1:0] vis_cnt_q;
+  reg cur_have_q;
+  reg [BUF_W-1:0] cur_idx_q;
+  reg acc_next_q;
+  reg enabled_q;
+
+  // Geometry of the last accepted group, prefetch step
+  reg geo_valid_q;
+  reg [GEO_W-1:0] geo_q;
+  reg [BASE_W-1:0] geo_base_q;
+  reg [CMAP_AB_W-1:0] geo_ab_q;
+  reg [CELLS_W-1:0] geo_cells_q;
+  reg [CMAP_AXI_CACHE_W-1:0] attr_cache_q;
+  reg [CMAP_AXI_PROT_W-1:0] attr_prot_q;
+  reg last_bin_valid_q;
+  reg [BIN_W-1:0] last_bin_q;
+  reg [BIN_W-1:0] step_q;
+
+  // Row buffers
+  reg [BIN_W-1:0] buf_tag_q[0:NB-1];
+  reg [NB-1:0] buf_tagv_q;  // holds, or will hold, the newest row of its tag
+  reg [NB-1:0] buf_full_q;  // row complete
+  reg [NB-1:0] buf_err_q;  // row read ended with an error
+  reg [NB-1:0] buf_need_q;  // waiting for the row engine
+  reg [NB-1:0] buf_wr_q;  // row write queued or without its last response
+  reg [COUNT_W-1:0] buf_cnt_q[0:NB-1];
+
+  // Row engine
+  reg [ENG_W-1:0] eng_state_q;
+  reg [BUF_W-1:0] eng_buf_q;
+  reg [BIN_W-1:0] eng_bin_q;
+  reg [COUNT_W-1:0] eng_cnt_q;
+
+  // Ended visits waiting for or in their update, one per accumulator
+  reg [1:0] slot_v_q;
+  reg [1:0] slot_stale_q;
+  reg [1:0] slot_cnt_v_q;
+  reg [BUF_W-1:0] slot_buf_q[0:1];
+  reg [BIN_W-1:0] slot_bin_q[0:1];
+  reg [GROUPS_W-1:0] slot_g_q[0:1];
+  reg [CMAP_K_W-1:0] slot_k_q[0:1];
+  reg [COUNT_W-1:0] slot_cnt_q[0:1];
+  reg [CELLS_W-1:0] slot_cells_q[0:1];
+  reg [BASE_W-1:0] slot_base_q[0:1];
+  reg slot_head_q;
+
+  // Update in progress and row writes
+  reg upd_run_q;
+  reg upd_acc_q;
+  reg [BUF_W-1:0] upd_buf_q;
+  reg [BIN_W-1:0] upd_bin_q;
+  reg [AW-1:0] upd_addr_q;
+  reg [CMAP_BEATS_W-1:0] upd_beats_q;
+  reg [COUNT_W-1:0] upd_newcnt_q;
+  reg upd_stale_q;
+
+  reg wq_have_q;
+  reg [BUF_W-1:0] wq_buf_q;
+  reg [BIN_W-1:0] wq_bin_q;
+  reg [AW-1:0] wq_addr_q;
+  reg [CMAP_BEATS_W-1:0] wq_beats_q;
+  reg wq_stale_q;
+
+  reg wf_have_q;
+  reg [BUF_W-1:0] wf_buf_q;
+  reg [BIN_W-1:0] wf_bin_q;
+  reg wf_stale_q;
+
+  // ===========================================================================
+  // Buffer roles
+  // ===========================================================================
+  reg [NB-1:0] cur_link;
+  reg [NB-1:0] slot_ref;
+  reg [NB-1:0] eng_own;
+  reg [NB-1:0] buf_free;
+  reg [NB-1:0] buf_free_clean;
+
+  always @(*) begin
+    for (i = 0; i < NB; i = i + 1) begin
+      cur_link[i] = cur_have_q && (cur_idx_q == i[BUF_W-1:0]);
+      slot_ref[i] = (slot_v_q[0] && (slot_buf_q[0] == i[BUF_W-1:0])) ||
+          (slot_v_q[1] && (slot_buf_q[1] == i[BUF_W-1:0]));
+      eng_own[i] = (eng_state_q != ENG_IDLE) && (eng_buf_q == i[BUF_W-1:0]);
+      buf_free[i] = !cur_link[i] && !slot_ref[i] && !buf_wr_q[i] && !buf_need_q[i] && !eng_own[i];
+      buf_free_clean[i] = buf_free[i] && !buf_tagv_q[i];
+    end
+  end
+
+  // Free buffer to allocate, one without a useful row first
+  reg alloc_any;
+  reg [BUF_W-1:0] alloc_idx;
+
+  always @(*) begin
+    alloc_any = |buf_free;
+    alloc_idx = {BUF_W{1'b0}};
+    for (i = NB - 1; i >= 0; i = i - 1) begin
+      if (buf_free[i]) begin
+        alloc_idx = i[BUF_W-1:0];
+      end
+    end
+    for (i = NB - 1; i >= 0; i = i - 1) begin
+      if (buf_free_clean[i]) begin
+        alloc_idx = i[BUF_W-1:0];
+      end
+    end
+  end
+
+  // A row is not read while an update or a write of it is outstanding
+  reg [NB-1:0] pend_hit;
+
+  always @(*) begin
+    for (i = 0; i < NB; i = i + 1) begin
+      pend_hit[i] = (slot_ref[i] || buf_wr_q[i]) && (buf_tag_q[i] == eng_bin_q);
+    end
+  end
+
+  wire eng_pending = (|pend_hit) || (upd_run_q && (upd_bin_q == eng_bin_q)) ||
+      (wq_have_q && (wq_bin_q == eng_bin_q)) || (wf_have_q && (wf_bin_q == eng_bin_q));
+
+  // ===========================================================================
+  // Decisions at the first cell
+  // ===========================================================================
+  wire first_beat = s1_valid && s1_first;
+  wire cut = first_beat && grp_open_q;
+  wire accept = first_beat && s1_enable_q;
+  wire over = (s1_cells_q > CELLS_MAX);
+  wire flagged = s1_short_q || s1_lost_q;
+  wire [GEO_W-1:0] geo_new = {s1_rs_q, s1_ab_q, s1_base_q, s1_len_q, s1_m_q};
+  wire geo_change = accept && geo_valid_q && (geo_new != geo_q);
+
+  // The open visit ends or is dropped
+  reg vis_drop_now;
+  reg vis_end_now;
+  reg [CMAP_K_W-1:0] end_k;
+  reg end_by_enable;
+
+  always @(*) begin
+    vis_drop_now  = 1'b0;
+    vis_end_now   = 1'b0;
+    end_k         = csr_k;
+    end_by_enable = 1'b0;
+    if (vis_open_q) begin
+      if (cut || geo_change) begin
+        vis_drop_now = 1'b1;
+      end else if (first_beat) begin
+        end_k = s1_k_q;
+        if (!accept || over || (s1_bin_q != vis_bin_q) || (vis_groups_q == VISIT_MAX)) begin
+          vis_end_now   = 1'b1;
+          end_by_enable = !accept;
+        end
+      end else if (!grp_open_q) begin
+        if (vis_drop_q || csr_clear) begin
+          vis_drop_now = 1'b1;
+        end else if (!csr_enable) begin
+          vis_end_now   = 1'b1;
+          end_by_enable = 1'b1;
+        end
+      end
+    end
+  end
+
+  wire vis_closes = vis_drop_now || vis_end_now;
+  wire hand_over = vis_end_now && (vis_g_q != {GROUPS_W{1'b0}});
+  wire start_now = accept && !over && (!vis_open_q || vis_closes);
+  wire cont_now = accept && !over && vis_open_q && !vis_closes;
+
+  // Row state of the open visit
+  wire cur_full = buf_full_q[cur_idx_q];
+  wire cur_err = buf_err_q[cur_idx_q];
+  wire cur_ready = cur_have_q && cur_full && !cur_err && !slot_ref[cur_idx_q];
+  wire vis_ready = vis_complete_q || cur_ready;
+  wire [COUNT_W-1:0] vis_count = vis_complete_q ? vis_cnt_q : buf_cnt_q[cur_idx_q];
+
+  // Lookup of a new visit's bin. A geometry change clears the map before it.
+  reg [NB-1:0] match;
+  reg match_any;
+  reg [BUF_W-1:0] match_idx;
+  reg [NB-1:0] ref_now;
+
+  always @(*) begin
+    match_any = 1'b0;
+    match_idx = {BUF_W{1'b0}};
+    for (i = 0; i < NB; i = i + 1) begin
+      match[i]   = !geo_change && buf_tagv_q[i] && (buf_tag_q[i] == s1_bin_q);
+      ref_now[i] = slot_ref[i] || (hand_over && cur_link[i]);
+      if (match[i]) begin
+        match_any = 1'b1;
+        match_idx = i[BUF_W-1:0];
+      end
+    end
+  end
+
+  assign cnt_look_bin = s1_bin_q;
+
+  wire match_ready = match_any && buf_full_q[match_idx] && !buf_err_q[match_idx] &&
+      !ref_now[match_idx];
+  wire new_zero = !match_any && (geo_change || !cnt_look_valid);
+  wire new_ready = match_ready || new_zero;
+  wire [COUNT_W-1:0] new_cnt = match_ready ? buf_cnt_q[match_idx] : {COUNT_W{1'b0}};
+  wire new_alloc = start_now && !match_any && alloc_any;
+  wire new_has_buf = match_any || alloc_any;
+
+  // The group's own decisions
+  wire g_mapped = start_now ? new_ready : vis_ready;
+  wire [COUNT_W-1:0] g_cnt = start_now ? new_cnt : vis_count;
+  wire g_valid = g_mapped && (g_cnt >= s1_learn_q);
+  wire g_acc_sel = start_now ? acc_next_q : vis_acc_q;
+  wire g_has_buf = start_now ? new_has_buf : cur_have_q;
+  wire g_held = slot_v_q[g_acc_sel] || !g_has_buf;
+  wire g_acc = !flagged && !g_held;
+  wire g_acc_first = start_now || (vis_g_q == {GROUPS_W{1'b0}});
+  wire [BUF_W-1:0] g_buf = start_now ? (match_any ? match_idx : alloc_idx) : cur_idx_q;
+  wire g_live = start_now || cont_now;
+
+  assign dec_load = g_live;
+  assign dec_beat = s1_valid && (s1_first ? g_live : grp_live_q);
+  assign dec_valid = g_valid;
+  assign dec_acc = g_acc;
+  assign dec_acc_first = g_acc_first;
+  assign dec_buf = g_buf;
+  assign dec_acc_sel = g_acc_sel;
+  assign dec_rs = s1_rs_q;
+  assign dec_offset = s1_offset_q;
+
+  // ===========================================================================
+  // Clear
+  // ===========================================================================
+  // CLEAR and a geometry change zero the counts at the end of this cycle,
+  // after the group in this cycle has taken its decisions.
+  wire clear_apply = csr_clear || geo_change;
+
+  assign cnt_clear = clear_apply;
+
+  // ===========================================================================
+  // Groups and the open visit
+  // ===========================================================================
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grp_open_q <= 1'b0;
+      grp_live_q <= 1'b0;
+    end else if (first_beat) begin
+      grp_open_q <= accept && !s1_last;
+      grp_live_q <= g_live && !s1_last;
+    end else if (s1_valid && s1_last) begin
+      grp_open_q <= 1'b0;
+      grp_live_q <= 1'b0;
+    end
+  end
+
+  wire cur_alloc = vis_open_q && !vis_closes && !cur_have_q && !vis_drop_q && !clear_apply &&
+      alloc_any;
+  wire vis_takes = vis_open_q && !vis_closes && !vis_complete_q && cur_ready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vis_open_q     <= 1'b0;
+      vis_bin_q      <= {BIN_W{1'b0}};
+      vis_acc_q      <= 1'b0;
+      vis_groups_q   <= {GROUPS_W{1'b0}};
+      vis_g_q        <= {GROUPS_W{1'b0}};
+      vis_drop_q     <= 1'b0;
+      vis_complete_q <= 1'b0;
+      vis_cnt_q      <= {COUNT_W{1'b0}};
+      cur_have_q     <= 1'b0;
+      cur_idx_q      <= {BUF_W{1'b0}};
+      acc_next_q     <= 1'b0;
+    end else begin
+      if (vis_closes) begin
+        vis_open_q <= 1'b0;
+        cur_have_q <= 1'b0;
+        vis_drop_q <= 1'b0;
+      end
+
+      if (start_now) begin
+        vis_open_q     <= 1'b1;
+        vis_bin_q      <= s1_bin_q;
+        vis_acc_q      <= acc_next_q;
+        acc_next_q     <= !acc_next_q;
+        vis_groups_q   <= {{(GROUPS_W - 1) {1'b0}}, 1'b1};
+        vis_g_q        <= {{(GROUPS_W - 1) {1'b0}}, g_acc};
+        vis_drop_q     <= csr_clear;
+        vis_complete_q <= new_ready;
+        vis_cnt_q      <= new_cnt;
+        cur_have_q     <= new_has_buf;
+        cur_idx_q      <= g_buf;
+      end else begin
+        if (cont_now) begin
+          vis_groups_q <= vis_groups_q + 1'b1;
+          vis_g_q      <= vis_g_q + {{(GROUPS_W - 1) {1'b0}}, g_acc};
+        end
+        if (csr_clear && vis_open_q && !vis_closes && (grp_open_q || cont_now)) begin
+          vis_drop_q <= 1'b1;
+        end
+        if (vis_takes) begin
+          vis_complete_q <= 1'b1;
+          vis_cnt_q      <= vis_count;
+        end
+        if (cur_alloc) begin
+          cur_have_q <= 1'b1;
+          cur_idx_q  <= alloc_idx;
+        end
+      end
+    end
+  end
+
+  // ENABLE in force, for STATUS
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      enabled_q <= 1'b0;
+    end else if (accept) begin
+      enabled_q <= 1'b1;
+    end else if (vis_end_now && end_by_enable) begin
+      enabled_q <= 1'b0;
+    end
+  end
+
+  // ===========================================================================
+  // Geometry, memory attributes and prefetch step
+  // ===========================================================================
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      geo_valid_q      <= 1'b0;
+      geo_q            <= {GEO_W{1'b0}};
+      geo_base_q       <= CMAP_RST_BASE;
+      geo_ab_q         <= CMAP_RST_AB;
+      geo_cells_q      <= {CELLS_W{1'b0}};
+      attr_cache_q     <= CMAP_RST_CACHE;
+      attr_prot_q      <= CMAP_RST_PROT;
+      last_bin_valid_q <= 1'b0;
+      last_bin_q       <= {BIN_W{1'b0}};
+      step_q           <= STEP_RESET;
+    end else if (accept) begin
+      geo_valid_q      <= 1'b1;
+      geo_q            <= geo_new;
+      geo_base_q       <= s1_base_q;
+      geo_ab_q         <= s1_ab_q;
+      geo_cells_q      <= s1_cells_q[CELLS_W-1:0];
+      attr_cache_q     <= s1_cache_q;
+      attr_prot_q      <= s1_prot_q;
+      last_bin_valid_q <= 1'b1;
+      last_bin_q       <= s1_bin_q;
+      if (last_bin_valid_q && !geo_change && (s1_bin_q != last_bin_q)) begin
+        step_q <= s1_bin_q - last_bin_q;
+      end
+    end
+  end
+
+  assign axi_axcache = attr_cache_q;
+  assign axi_axprot  = attr_prot_q;
+
+  wire [BIN_W-1:0] bin_mask = ~({BIN_W{1'b1}} << geo_ab_q);
+  wire [BIN_W-1:0] pf_bin = (vis_bin_q + step_q) & bin_mask;
+
+  reg pf_hit;
+
+  always @(*) begin
+    pf_hit = 1'b0;
+    for (i = 0; i < NB; i = i + 1) begin
+      if (buf_tagv_q[i] && (buf_tag_q[i] == pf_bin)) begin
+        pf_hit = 1'b1;
+      end
+    end
+  end
+
+  wire pf_alloc = vis_open_q && !vis_closes && cur_have_q && !vis_drop_q && !first_beat &&
+      !clear_apply && !pf_hit && (pf_bin != vis_bin_q) && alloc_any;
+
+  // A queued request for a bin that is no longer wanted is dropped
+  reg [NB-1:0] need_cancel;
+
+  always @(*) begin
+    for (i = 0; i < NB; i = i + 1) begin
+      need_cancel[i] = buf_need_q[i] && !cur_link[i] && !slot_ref[i] && !eng_own[i] &&
+          (!vis_open_q || (buf_tag_q[i] != pf_bin));
+    end
+  end
+
+  // ===========================================================================
+  // Row engine: count lookup, then a row read or a zeroed last word
+  // ===========================================================================
+  reg eng_pick_any;
+  reg [BUF_W-1:0] eng_pick;
+
+  always @(*) begin
+    eng_pick_any = |(buf_need_q & ~need_cancel);
+    eng_pick = {BUF_W{1'b0}};
+    for (i = NB - 1; i >= 0; i = i - 1) begin
+      if (buf_need_q[i] && !need_cancel[i]) begin
+        eng_pick = i[BUF_W-1:0];
+      end
+    end
+    if (cur_have_q && buf_need_q[cur_idx_q]) begin
+      eng_pick = cur_idx_q;
+    end
+  end
+
+  wire eng_live = buf_need_q[eng_buf_q] && !clear_apply;
+  wire eng_zero = (eng_state_q == ENG_DEC) && eng_live && (cnt_rd_count == {COUNT_W{1'b0}});
+  wire eng_issue = (eng_state_q == ENG_REQ) && eng_live && rd_cmd_ready;
+  wire eng_filled = (eng_state_q == ENG_FILL) && rd_done;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eng_state_q <= ENG_IDLE;
+      eng_buf_q   <= {BUF_W{1'b0}};
+      eng_bin_q   <= {BIN_W{1'b0}};
+      eng_cnt_q   <= {COUNT_W{1'b0}};
+    end else begin
+      case (eng_state_q)
+        ENG_IDLE: begin
+          if (eng_pick_any && !clear_apply) begin
+            eng_state_q <= ENG_LOOK;
+            eng_buf_q   <= eng_pick;
+            eng_bin_q   <= buf_tag_q[eng_pick];
+          end
+        end
+        ENG_LOOK: begin
+          if (!eng_live) begin
+            eng_state_q <= ENG_IDLE;
+          end else if (cnt_rd_ready) begin
+            eng_state_q <= ENG_DEC;
+          end
+        end
+        ENG_DEC: begin
+          eng_cnt_q <= cnt_rd_count;
+          if (!eng_live || eng_zero || eng_pending) begin
+            eng_state_q <= ENG_IDLE;
+          end else begin
+            eng_state_q <= ENG_REQ;
+          end
+        end
+        ENG_REQ: begin
+          if (!eng_live) begin
+            eng_state_q <= ENG_IDLE;
+          end else if (rd_cmd_ready) begin
+            eng_state_q <= ENG_FILL;
+          end
+        end
+        default: begin
+          if (rd_done) begin
+            eng_state_q <= ENG_IDLE;
+          end
+        end
+      endcase
+    end
+  end
+
+  assign cnt_rd_en = (eng_state_q == ENG_LOOK) && eng_live;
+  assign cnt_rd_bin = eng_bin_q;
+
+  assign rd_cmd_valid = (eng_state_q == ENG_REQ) && eng_live;
+  assign rd_cmd_addr = {geo_base_q, {(AW - BASE_W) {1'b0}}} +
+      {{(AW - BIN_W - 11) {1'b0}}, eng_bin_q, 11'd0};
+  // Only the word bits are kept.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [CELLS_W:0] geo_cells_up = {1'b0, geo_cells_q} + {{(CELLS_W - 1) {1'b0}}, 2'd3};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign rd_cmd_beats = geo_cells_up[CMAP_BEATS_W+1:2];
+  assign rd_cmd_bin   = eng_bin_q;
+  assign own_fill_buf = eng_buf_q;
+
+  // A row taken with count 0 has its padding entries written back as 0, so
+  // its last word is zeroed before the update merges into it. Only the word
+  // bits of n - 1 are kept.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [CELLS_W-1:0] last_cell = geo_cells_q - 1'b1;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign zero_en   = eng_zero;
+  assign zero_buf  = eng_buf_q;
+  assign zero_addr = last_cell[CELLS_W-2:2];
+
+  // ===========================================================================
+  // Update start, row writes
+  // ===========================================================================
+  wire head = slot_head_q;
+  wire [BUF_W-1:0] head_buf = slot_buf_q[head];
+  wire head_row_done = (buf_full_q[head_buf] || buf_err_q[head_buf]) && !buf_need_q[head_buf] &&
+      !eng_own[head_buf];
+  wire head_ready = slot_v_q[head] && head_row_done && !buf_wr_q[head_buf];
+  wire upd_go = head_ready && !upd_run_q && !upd_done && !wq_have_q && !cell_acc_busy[head];
+
+  wire head_err = buf_err_q[head_buf];
+  wire [COUNT_W-1:0] head_cnt = head_err ? {COUNT_W{1'b0}} :
+      slot_cnt_v_q[head] ? slot_cnt_q[head] : buf_cnt_q[head_buf];
+  wire [COUNT_W-1:0] head_newcnt = (head_cnt == COUNT_MAX) ? COUNT_MAX : head_cnt + 1'b1;
+  wire [CELLS_W-1:0] head_cells = slot_cells_q[head];
+  // Only the word bits are kept.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [CELLS_W:0] head_cells_up = {1'b0, head_cells} + {{(CELLS_W - 1) {1'b0}}, 2'd3};
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [CMAP_BEATS_W-1:0] head_beats = head_cells_up[CMAP_BEATS_W+1:2];
+  wire [AW-1:0] head_addr = {slot_base_q[head], {(AW - BASE_W) {1'b0}}} +
+      {{(AW - BIN_W - 11) {1'b0}}, slot_bin_q[head], 11'd0};
+
+  assign upd_start  = upd_go;
+  assign upd_cells  = head_cells;
+  assign upd_groups = slot_g_q[head];
+  assign upd_k      = slot_k_q[head];
+  assign upd_count  = head_cnt;
+  assign ev_visit   = upd_go;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      upd_run_q    <= 1'b0;
+      upd_acc_q    <= 1'b0;
+      upd_buf_q    <= {BUF_W{1'b0}};
+      upd_bin_q    <= {BIN_W{1'b0}};
+      upd_addr_q   <= {AW{1'b0}};
+      upd_beats_q  <= {CMAP_BEATS_W{1'b0}};
+      upd_newcnt_q <= {COUNT_W{1'b0}};
+      upd_stale_q  <= 1'b0;
+    end else if (upd_go) begin
+      upd_run_q    <= 1'b1;
+      upd_acc_q    <= head;
+      upd_buf_q    <= head_buf;
+      upd_bin_q    <= slot_bin_q[head];
+      upd_addr_q   <= head_addr;
+      upd_beats_q  <= head_beats;
+      upd_newcnt_q <= head_newcnt;
+      upd_stale_q  <= slot_stale_q[head] || clear_apply;
+    end else begin
+      if (upd_done) begin
+        upd_run_q <= 1'b0;
+      end
+      if (clear_apply) begin
+        upd_stale_q <= 1'b1;
+      end
+    end
+  end
+
+  assign own_upd_run = upd_run_q;
+  assign own_upd_buf = upd_buf_q;
+  assign own_upd_acc = upd_acc_q;
+
+  wire upd_enters = upd_done && !upd_stale_q && !clear_apply;
+
+  assign cnt_set_en    = upd_enters;
+  assign cnt_set_bin   = upd_bin_q;
+  assign cnt_set_count = upd_newcnt_q;
+
+  wire wq_take = wq_have_q && wr_cmd_ready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wq_have_q  <= 1'b0;
+      wq_buf_q   <= {BUF_W{1'b0}};
+      wq_bin_q   <= {BIN_W{1'b0}};
+      wq_addr_q  <= {AW{1'b0}};
+      wq_beats_q <= {CMAP_BEATS_W{1'b0}};
+      wq_stale_q <= 1'b0;
+      wf_have_q  <= 1'b0;
+      wf_buf_q   <= {BUF_W{1'b0}};
+      wf_bin_q   <= {BIN_W{1'b0}};
+      wf_stale_q <= 1'b0;
+    end else begin
+      if (upd_done) begin
+        wq_have_q  <= 1'b1;
+        wq_buf_q   <= upd_buf_q;
+        wq_bin_q   <= upd_bin_q;
+        wq_addr_q  <= upd_addr_q;
+        wq_beats_q <= upd_beats_q;
+        wq_stale_q <= upd_stale_q || clear_apply;
+      end else if (wq_take) begin
+        wq_have_q <= 1'b0;
+      end else if (clear_apply) begin
+        wq_stale_q <= 1'b1;
+      end
+
+      if (wq_take) begin
+        wf_have_q  <= 1'b1;
+        wf_buf_q   <= wq_buf_q;
+        wf_bin_q   <= wq_bin_q;
+        wf_stale_q <= wq_stale_q || clear_apply;
+      end else if (wr_done) begin
+        wf_have_q <= 1'b0;
+      end else if (clear_apply) begin
+        wf_stale_q <= 1'b1;
+      end
+    end
+  end
+
+  assign wr_cmd_valid = wq_have_q;
+  assign wr_cmd_addr  = wq_addr_q;
+  assign wr_cmd_beats = wq_beats_q;
+  assign wr_cmd_bin   = wq_bin_q;
+  assign own_wout_buf = wf_buf_q;
+
+  // A write error on a row written since the last clear zeroes its count
+  wire wr_kill = wr_done && wr_done_err && !wf_stale_q && !clear_apply;
+
+  assign cnt_kill_en  = wr_kill;
+  assign cnt_kill_bin = wf_bin_q;
+
+  // ===========================================================================
+  // Slots
+  // ===========================================================================
+  // A slot carries an ended visit to its update. At a clear, a slot whose
+  // row is complete still runs, and writes its row without a count, while a
+  // slot still waiting for its row is dropped.
+  wire new_slot = hand_over;
+  wire new_slot_ready = vis_ready || (cur_have_q && cur_err && !slot_ref[cur_idx_q]);
+  reg [1:0] slot_v_nx;
+  reg slot_head_nx;
+  reg [1:0] slot_row_done;
+
+  always @(*) begin
+    for (i = 0; i < 2; i = i + 1) begin
+      slot_row_done[i] = (buf_full_q[slot_buf_q[i]] || buf_err_q[slot_buf_q[i]]) &&
+          !buf_need_q[slot_buf_q[i]] && !eng_own[slot_buf_q[i]];
+    end
+
+    slot_v_nx = slot_v_q;
+    if (upd_done) begin
+      slot_v_nx[upd_acc_q] = 1'b0;
+    end
+    if (clear_apply) begin
+      for (i = 0; i < 2; i = i + 1) begin
+        if (slot_v_q[i] && !slot_row_done[i] && !(upd_run_q && (upd_acc_q == i[0]))) begin
+          slot_v_nx[i] = 1'b0;
+        end
+      end
+    end
+    if (new_slot && !(clear_apply && !new_slot_ready)) begin
+      slot_v_nx[vis_acc_q] = 1'b1;
+    end
+
+    slot_head_nx = slot_head_q;
+    if (new_slot && !slot_v_nx[!vis_acc_q]) begin
+      slot_head_nx = vis_acc_q;
+    end
+    if (!slot_v_nx[slot_head_nx]) begin
+      slot_head_nx = !slot_head_nx;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_v_q     <= 2'b00;
+      slot_head_q  <= 1'b0;
+      slot_stale_q <= 2'b00;
+      slot_cnt_v_q <= 2'b00;
+      for (i = 0; i < 2; i = i + 1) begin
+        slot_buf_q[i]   <= {BUF_W{1'b0}};
+        slot_bin_q[i]   <= {BIN_W{1'b0}};
+        slot_g_q[i]     <= {GROUPS_W{1'b0}};
+        slot_k_q[i]     <= {CMAP_K_W{1'b0}};
+        slot_cnt_q[i]   <= {COUNT_W{1'b0}};
+        slot_cells_q[i] <= {CELLS_W{1'b0}};
+        slot_base_q[i]  <= {BASE_W{1'b0}};
+      end
+    end else begin
+      slot_v_q    <= slot_v_nx;
+      slot_head_q <= slot_head_nx;
+      if (clear_apply) begin
+        slot_stale_q <= 2'b11;
+      end
+      if (new_slot) begin
+        slot_stale_q[vis_acc_q] <= clear_apply;
+        slot_cnt_v_q[vis_acc_q] <= vis_ready;
+        slot_buf_q[vis_acc_q]   <= cur_idx_q;
+        slot_bin_q[vis_acc_q]   <= vis_bin_q;
+        slot_g_q[vis_acc_q]     <= vis_g_q;
+        slot_k_q[vis_acc_q]     <= end_k;
+        slot_cnt_q[vis_acc_q]   <= vis_count;
+        slot_cells_q[vis_acc_q] <= geo_cells_q;
+        slot_base_q[vis_acc_q]  <= geo_base_q;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Buffer table
+  // ===========================================================================
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      buf_tagv_q <= {NB{1'b0}};
+      buf_full_q <= {NB{1'b0}};
+      buf_err_q  <= {NB{1'b0}};
+      buf_need_q <= {NB{1'b0}};
+      buf_wr_q   <= {NB{1'b0}};
+      for (i = 0; i < NB; i = i + 1) begin
+        buf_tag_q[i] <= {BIN_W{1'b0}};
+        buf_cnt_q[i] <= {COUNT_W{1'b0}};
+      end
+    end else begin
+      // Requests no longer wanted
+      buf_need_q <= buf_need_q & ~need_cancel;
+      buf_tagv_q <= buf_tagv_q & ~need_cancel;
+
+      // A released row that ended with a read error is not kept
+      if (vis_closes && cur_have_q && !hand_over && buf_err_q[cur_idx_q]) begin
+        buf_tagv_q[cur_idx_q] <= 1'b0;
+      end
+
+      // Row engine
+      if (eng_zero) begin
+        buf_need_q[eng_buf_q] <= 1'b0;
+        buf_full_q[eng_buf_q] <= 1'b1;
+        buf_err_q[eng_buf_q]  <= 1'b0;
+        buf_cnt_q[eng_buf_q]  <= {COUNT_W{1'b0}};
+      end
+      if (eng_issue) begin
+        buf_need_q[eng_buf_q] <= 1'b0;
+      end
+      if (eng_filled) begin
+        if (buf_tagv_q[eng_buf_q]) begin
+          buf_full_q[eng_buf_q] <= !rd_done_err;
+          buf_err_q[eng_buf_q]  <= rd_done_err;
+          buf_cnt_q[eng_buf_q]  <= eng_cnt_q;
+          if (rd_done_err && !cur_link[eng_buf_q] && !slot_ref[eng_buf_q]) begin
+            buf_tagv_q[eng_buf_q] <= 1'b0;
+          end
+        end else begin
+          buf_full_q[eng_buf_q] <= 1'b0;
+          buf_err_q[eng_buf_q]  <= 1'b0;
+        end
+      end
+
+      // Update and write back
+      if (upd_done) begin
+        buf_wr_q[upd_buf_q] <= 1'b1;
+        if (upd_enters) begin
+          buf_full_q[upd_buf_q] <= 1'b1;
+          buf_err_q[upd_buf_q]  <= 1'b0;
+          buf_cnt_q[upd_buf_q]  <= upd_newcnt_q;
+        end
+      end
+      if (wr_done) begin
+        buf_wr_q[wf_buf_q] <= 1'b0;
+      end
+      if (wr_kill && buf_tagv_q[wf_buf_q] && (buf_tag_q[wf_buf_q] == wf_bin_q)) begin
+        buf_cnt_q[wf_buf_q] <= {COUNT_W{1'b0}};
+      end
+
+      // Clear: no row is kept and no request stands
+      if (clear_apply) begin
+        buf_tagv_q <= {NB{1'b0}};
+        buf_need_q <= {NB{1'b0}};
+      end
+
+      // Allocation, after the clear so that a geometry change keeps it
+      if (new_alloc || cur_alloc || pf_alloc) begin
+        buf_tag_q[alloc_idx]  <= new_alloc ? s1_bin_q : cur_alloc ? vis_bin_q : pf_bin;
+        buf_tagv_q[alloc_idx] <= 1'b1;
+        buf_full_q[alloc_idx] <= 1'b0;
+        buf_err_q[alloc_idx]  <= 1'b0;
+        buf_need_q[alloc_idx] <= 1'b1;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Events, status and probes
+  // ===========================================================================
+  wire ev_mapped_now = accept && !over && g_mapped;
+  wire ev_acc_now = accept && !over && g_acc;
+  wire ev_held_now = accept && !over && !flagged && g_held;
+
+  localparam EV_W = 7;
+  wire [EV_W-1:0] ev_now = {
+    accept,
+    ev_mapped_now,
+    accept && !ev_mapped_now,
+    accept && !ev_acc_now,
+    accept && over,
+    accept && flagged,
+    ev_held_now
+  };
+  reg [EV_W-1:0] ev_pipe_q[0:EV_DELAY-1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (i = 0; i < EV_DELAY; i = i + 1) begin
+        ev_pipe_q[i] <= {EV_W{1'b0}};
+      end
+    end else begin
+      ev_pipe_q[0] <= ev_now;
+      for (i = 1; i < EV_DELAY; i = i + 1) begin
+        ev_pipe_q[i] <= ev_pipe_q[i-1];
+      end
+    end
+  end
+
+  assign {ev_group, ev_mapped, ev_unmapped, ev_not_acc, ev_oversize, ev_flagged, ev_acc_held} =
+      ev_pipe_q[EV_DELAY-1];
+
+  assign st_enabled = enabled_q;
+  assign st_visit = vis_open_q;
+  assign st_upd_busy = upd_run_q || (|slot_v_q);
+  assign st_row_busy = (eng_state_q != ENG_IDLE) || wq_have_q || wf_have_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grp_event       <= 1'b0;
+      grp_seq         <= {PK_CMAP_SEQ_W{1'b0}};
+      grp_bin         <= {BIN_W{1'b0}};
+      grp_mapped      <= 1'b0;
+      grp_valid       <= 1'b0;
+      grp_accumulated <= 1'b0;
+      vis_event       <= 1'b0;
+      vis_bin         <= {BIN_W{1'b0}};
+      vis_groups      <= {GROUPS_W{1'b0}};
+      vis_read_err    <= 1'b0;
+    end else begin
+      grp_event <= accept;
+      if (accept) begin
+        grp_seq         <= s1_seq_q;
+        grp_bin         <= s1_bin_q;
+        grp_mapped      <= ev_mapped_now;
+        grp_valid       <= ev_mapped_now && g_valid;
+        grp_accumulated <= ev_acc_now;
+      end
+      vis_event <= upd_go;
+      if (upd_go) begin
+        vis_bin      <= slot_bin_q[head];
+        vis_groups   <= slot_g_q[head];
+        vis_read_err <= head_err;
+      end
+    end
+  end
+
+endmodule
