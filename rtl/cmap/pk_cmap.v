@@ -568,8 +568,25 @@ module pk_cmap (
   endgenerate
 
   assign wr_fetch_ready = !(cell_rd_en && (cell_rd_buf == own_wout_buf));
-  assign wr_fetch_data  = buf_rdata[own_wout_buf*WORD_W+:WORD_W];
-  assign upd_row_rdata  = buf_rdata[own_upd_buf*WORD_W+:WORD_W];
+
+  reg [WORD_W-1:0] fetch_word;
+  reg [WORD_W-1:0] upd_word;
+
+  always @(*) begin
+    case (own_wout_buf)
+      2'd1:    fetch_word = buf_rdata[WORD_W+:WORD_W];
+      2'd2:    fetch_word = buf_rdata[2*WORD_W+:WORD_W];
+      default: fetch_word = buf_rdata[0+:WORD_W];
+    endcase
+    case (own_upd_buf)
+      2'd1:    upd_word = buf_rdata[WORD_W+:WORD_W];
+      2'd2:    upd_word = buf_rdata[2*WORD_W+:WORD_W];
+      default: upd_word = buf_rdata[0+:WORD_W];
+    endcase
+  end
+
+  assign wr_fetch_data = fetch_word;
+  assign upd_row_rdata = upd_word;
 
   // ===========================================================================
   // Accumulators

@@ -237,7 +237,16 @@ module pk_cmap_cell (
     end
   end
 
-  wire [WORD_W-1:0] s4_word = buf_rdata[s4_buf*WORD_W+:WORD_W];
+  reg [WORD_W-1:0] s4_word;
+
+  always @(*) begin
+    case (s4_buf)
+      2'd1:    s4_word = buf_rdata[WORD_W+:WORD_W];
+      2'd2:    s4_word = buf_rdata[2*WORD_W+:WORD_W];
+      default: s4_word = buf_rdata[0+:WORD_W];
+    endcase
+  end
+
   wire [LVL_W-1:0] s4_entry = s4_word[s4_lane*LVL_W+:LVL_W];
 
   // ===========================================================================

@@ -115,6 +115,7 @@ module pk_cmap_vis (
   localparam BASE_W = CMAP_BASE_W;
   localparam AW = CMAP_AXI_AW;
   localparam NB = 3;  // row buffers
+  localparam NS = 4;  // buffer index space, the last entry never used
   localparam BUF_W = 2;
   localparam TAP_CELLS_W = PK_CMAP_LEN_W;  // n before the oversize check
   localparam GEO_W = CMAP_RS_W + CMAP_AB_W + BASE_W + PK_CMAP_LEN_W + PK_CMAP_M_W;
@@ -345,13 +346,13 @@ module pk_cmap_vis (
   reg [BIN_W-1:0] step_q;
 
   // Row buffers
-  reg [BIN_W-1:0] buf_tag_q[0:NB-1];
-  reg [NB-1:0] buf_tagv_q;  // holds, or will hold, the newest row of its tag
-  reg [NB-1:0] buf_full_q;  // row complete
-  reg [NB-1:0] buf_err_q;  // row read ended with an error
-  reg [NB-1:0] buf_need_q;  // waiting for the row engine
-  reg [NB-1:0] buf_wr_q;  // row write queued or without its last response
-  reg [COUNT_W-1:0] buf_cnt_q[0:NB-1];
+  reg [BIN_W-1:0] buf_tag_q[0:NS-1];
+  reg [NS-1:0] buf_tagv_q;  // holds, or will hold, the newest row of its tag
+  reg [NS-1:0] buf_full_q;  // row complete
+  reg [NS-1:0] buf_err_q;  // row read ended with an error
+  reg [NS-1:0] buf_need_q;  // waiting for the row engine
+  reg [NS-1:0] buf_wr_q;  // row write queued or without its last response
+  reg [COUNT_W-1:0] buf_cnt_q[0:NS-1];
 
   // Row engine
   reg [ENG_W-1:0] eng_state_q;
@@ -397,13 +398,18 @@ module pk_cmap_vis (
   // ===========================================================================
   // Buffer roles
   // ===========================================================================
-  reg [NB-1:0] cur_link;
-  reg [NB-1:0] slot_ref;
-  reg [NB-1:0] eng_own;
-  reg [NB-1:0] buf_free;
-  reg [NB-1:0] buf_free_clean;
+  reg [NS-1:0] cur_link;
+  reg [NS-1:0] slot_ref;
+  reg [NS-1:0] eng_own;
+  reg [NS-1:0] buf_free;
+  reg [NS-1:0] buf_free_clean;
 
   always @(*) begin
+    cur_link       = {NS{1'b0}};
+    slot_ref       = {NS{1'b0}};
+    eng_own        = {NS{1'b0}};
+    buf_free       = {NS{1'b0}};
+    buf_free_clean = {NS{1'b0}};
     for (i = 0; i < NB; i = i + 1) begin
       cur_link[i] = cur_have_q && (cur_idx_q == i[BUF_W-1:0]);
       slot_ref[i] = (slot_v_q[0] && (slot_buf_q[0] == i[BUF_W-1:0])) ||
@@ -434,9 +440,10 @@ module pk_cmap_vis (
   end
 
   // A row is not read while an update or a write of it is outstanding
-  reg [NB-1:0] pend_hit;
+  reg [NS-1:0] pend_hit;
 
   always @(*) begin
+    pend_hit = {NS{1'b0}};
     for (i = 0; i < NB; i = i + 1) begin
       pend_hit[i] = (slot_ref[i] || buf_wr_q[i]) && (buf_tag_q[i] == eng_bin_q);
     end
@@ -500,14 +507,16 @@ module pk_cmap_vis (
   wire [COUNT_W-1:0] vis_count = vis_complete_q ? vis_cnt_q : buf_cnt_q[cur_idx_q];
 
   // Lookup of a new visit's bin. A geometry change clears the map before it.
-  reg [NB-1:0] match;
+  reg [NS-1:0] match;
   reg match_any;
   reg [BUF_W-1:0] match_idx;
-  reg [NB-1:0] ref_now;
+  reg [NS-1:0] ref_now;
 
   always @(*) begin
     match_any = 1'b0;
     match_idx = {BUF_W{1'b0}};
+    match     = {NS{1'b0}};
+    ref_now   = {NS{1'b0}};
     for (i = 0; i < NB; i = i + 1) begin
       match[i]   = !geo_change && buf_tagv_q[i] && (buf_tag_q[i] == s1_bin_q);
       ref_now[i] = slot_ref[i] || (hand_over && cur_link[i]);
@@ -694,9 +703,10 @@ module pk_cmap_vis (
       !clear_apply && !pf_hit && (pf_bin != vis_bin_q) && alloc_any;
 
   // A queued request for a bin that is no longer wanted is dropped
-  reg [NB-1:0] need_cancel;
+  reg [NS-1:0] need_cancel;
 
   always @(*) begin
+    need_cancel = {NS{1'b0}};
     for (i = 0; i < NB; i = i + 1) begin
       need_cancel[i] = buf_need_q[i] && !cur_link[i] && !slot_ref[i] && !eng_own[i] &&
           (!vis_open_q || (buf_tag_q[i] != pf_bin));
@@ -1003,12 +1013,12 @@ module pk_cmap_vis (
   // ===========================================================================
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      buf_tagv_q <= {NB{1'b0}};
-      buf_full_q <= {NB{1'b0}};
-      buf_err_q  <= {NB{1'b0}};
-      buf_need_q <= {NB{1'b0}};
-      buf_wr_q   <= {NB{1'b0}};
-      for (i = 0; i < NB; i = i + 1) begin
+      buf_tagv_q <= {NS{1'b0}};
+      buf_full_q <= {NS{1'b0}};
+      buf_err_q  <= {NS{1'b0}};
+      buf_need_q <= {NS{1'b0}};
+      buf_wr_q   <= {NS{1'b0}};
+      for (i = 0; i < NS; i = i + 1) begin
         buf_tag_q[i] <= {BIN_W{1'b0}};
         buf_cnt_q[i] <= {COUNT_W{1'b0}};
       end
@@ -1064,8 +1074,8 @@ module pk_cmap_vis (
 
       // Clear: no row is kept and no request stands
       if (clear_apply) begin
-        buf_tagv_q <= {NB{1'b0}};
-        buf_need_q <= {NB{1'b0}};
+        buf_tagv_q <= {NS{1'b0}};
+        buf_need_q <= {NS{1'b0}};
       end
 
       // Allocation, after the clear so that a geometry change keeps it
