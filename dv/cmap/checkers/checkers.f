@@ -1,0 +1,4 @@
+// checkers.f : bound checkers of the clutter map
+dv/cmap/checkers/pk_cmap_cell_chk.sv
+dv/cmap/checkers/pk_cmap_vis_chk.sv
+dv/cmap/checkers/pk_cmap_own_chk.sv

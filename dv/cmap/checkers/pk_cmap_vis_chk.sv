@@ -1,0 +1,167 @@
+// =============================================================================
+// pk_cmap_vis_chk.sv : memory order, mapping rule and ownership
+// =============================================================================
+
+module pk_cmap_vis_chk (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       rd_cmd_valid,
+    input logic       rd_cmd_ready,
+    input logic [9:0] rd_cmd_bin,
+    input logic       wr_cmd_valid,
+    input logic       wr_cmd_ready,
+    input logic [9:0] wr_cmd_bin,
+    input logic       wr_done,
+    input logic [1:0] slot_v_q,
+    input logic [9:0] slot_bin_0,
+    input logic [9:0] slot_bin_1,
+    input logic       wq_have_q,
+    input logic [9:0] wq_bin_q,
+    input logic       upd_run_q,
+    input logic       upd_done,
+    input logic       upd_start,
+    input logic       upd_eng_own,
+    input logic       head_row_done,
+    input logic       head_wr_busy,
+    input logic [1:0] cell_acc_busy,
+    input logic       slot_head_q,
+    input logic       g_live,
+    input logic       g_mapped,
+    input logic       g_acc,
+    input logic       g_acc_sel,
+    input logic [7:0] g_cnt,
+    input logic [9:0] s1_bin_q,
+    input logic       dec_buf_full,
+    input logic       dec_buf_err,
+    input logic       dec_buf_tagv,
+    input logic [9:0] dec_buf_tag,
+    input logic       dec_buf_ref,
+    input logic       dec_buf_eng,
+    input logic       clear_apply
+);
+
+  default clocking vis_cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  wire        rd_issue = rd_cmd_valid && rd_cmd_ready;
+  wire        wr_issue = wr_cmd_valid && wr_cmd_ready;
+
+  // ---------------------------------------------------------------------------
+  // Read after write
+  // ---------------------------------------------------------------------------
+  // Row writes from their command to their last response
+  logic       chk_wr_busy;
+  logic [9:0] chk_wr_bin;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_wr_busy <= 1'b0;
+      chk_wr_bin  <= '0;
+    end else if (wr_issue) begin
+      chk_wr_busy <= 1'b1;
+      chk_wr_bin  <= wr_cmd_bin;
+    end else if (wr_done) begin
+      chk_wr_busy <= 1'b0;
+    end
+  end
+
+  a_one_row_write :
+  assert property (wr_issue |-> !chk_wr_busy || wr_done)
+  else $error("row write issued while another is unanswered");
+
+  a_no_read_after_write :
+  assert property (rd_issue |-> !(chk_wr_busy && !wr_done && (chk_wr_bin == rd_cmd_bin)))
+  else $error("read of bin %0d while its write is unanswered", rd_cmd_bin);
+
+  a_no_read_of_pending :
+  assert property (rd_issue |-> !(slot_v_q[0] && (slot_bin_0 == rd_cmd_bin)) &&
+                   !(slot_v_q[1] && (slot_bin_1 == rd_cmd_bin)) &&
+                   !(wq_have_q && (wq_bin_q == rd_cmd_bin)))
+  else $error("read of bin %0d while its update is outstanding", rd_cmd_bin);
+
+  // ---------------------------------------------------------------------------
+  // Mapping rule
+  // ---------------------------------------------------------------------------
+  // A group is mapped only when its row is complete in its buffer, or when
+  // the row was taken with count 0 and needs none.
+  wire chk_row_complete = dec_buf_full && !dec_buf_err && dec_buf_tagv &&
+      (dec_buf_tag == s1_bin_q) && !dec_buf_ref && !dec_buf_eng;
+
+  a_mapped_complete :
+  assert property (g_live && g_mapped |-> chk_row_complete || (g_cnt == 8'd0))
+  else $error("group in bin %0d mapped before its row was complete", s1_bin_q);
+
+  // ---------------------------------------------------------------------------
+  // Accumulator and buffer ownership
+  // ---------------------------------------------------------------------------
+  a_acc_free :
+  assert property (g_live && g_acc |-> !slot_v_q[g_acc_sel])
+  else $error("group accumulated into a held accumulator");
+
+  a_upd_acc_drained :
+  assert property (upd_start |-> !cell_acc_busy[slot_head_q])
+  else $error("update started while the cell path still writes its accumulator");
+
+  a_upd_row_ready :
+  assert property (upd_start |-> head_row_done && !head_wr_busy && !upd_run_q)
+  else $error("update started before its row was complete or its buffer free");
+
+  a_upd_buffer_own :
+  assert property (upd_run_q |-> !upd_eng_own)
+  else $error("update buffer also held by the row engine");
+
+  a_upd_done_running :
+  assert property (upd_done |-> upd_run_q)
+  else $error("update done without an update running");
+
+  // ---------------------------------------------------------------------------
+  // Cover points
+  // ---------------------------------------------------------------------------
+  c_two_slots :
+  cover property (slot_v_q == 2'b11);
+  c_clear_with_slot :
+  cover property (clear_apply && (slot_v_q != 2'b00));
+  c_read_after_write :
+  cover property (wr_done ##[1:20] rd_issue);
+
+endmodule
+
+bind pk_cmap_vis pk_cmap_vis_chk u_pk_cmap_vis_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .rd_cmd_valid (rd_cmd_valid),
+    .rd_cmd_ready (rd_cmd_ready),
+    .rd_cmd_bin   (rd_cmd_bin),
+    .wr_cmd_valid (wr_cmd_valid),
+    .wr_cmd_ready (wr_cmd_ready),
+    .wr_cmd_bin   (wr_cmd_bin),
+    .wr_done      (wr_done),
+    .slot_v_q     (slot_v_q),
+    .slot_bin_0   (slot_bin_q[0]),
+    .slot_bin_1   (slot_bin_q[1]),
+    .wq_have_q    (wq_have_q),
+    .wq_bin_q     (wq_bin_q),
+    .upd_run_q    (upd_run_q),
+    .upd_done     (upd_done),
+    .upd_start    (upd_start),
+    .upd_eng_own  (eng_own[upd_buf_q]),
+    .head_row_done(head_row_done),
+    .head_wr_busy (buf_wr_q[head_buf]),
+    .cell_acc_busy(cell_acc_busy),
+    .slot_head_q  (slot_head_q),
+    .g_live       (g_live),
+    .g_mapped     (g_mapped),
+    .g_acc        (g_acc),
+    .g_acc_sel    (g_acc_sel),
+    .g_cnt        (g_cnt),
+    .s1_bin_q     (s1_bin_q),
+    .dec_buf_full (buf_full_q[g_buf]),
+    .dec_buf_err  (buf_err_q[g_buf]),
+    .dec_buf_tagv (buf_tagv_q[g_buf]),
+    .dec_buf_tag  (buf_tag_q[g_buf]),
+    .dec_buf_ref  (ref_now[g_buf]),
+    .dec_buf_eng  (eng_own[g_buf]),
+    .clear_apply  (clear_apply)
+);
