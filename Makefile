@@ -20,6 +20,9 @@ PLX_F        := rtl/plx/pk_plx.f
 PLX_TOP      := pk_plx
 PLX_SIZES    := 256 8
 
+CMAP_F       := rtl/cmap/pk_cmap.f
+CMAP_TOP     := pk_cmap
+
 include tools/tools.mk
 include tools/flow.mk
 include dv/unit/log2/log2.mk
@@ -74,12 +77,14 @@ lint-verilator:
 	    $(addprefix -G,$(SMALL_PARAMS))
 	$(foreach size,$(PLX_SIZES),$(VERILATOR) --lint-only -Wall -f $(PLX_F) \
 	    --top-module $(PLX_TOP) -GPLOT_MAX=$(size) &&) true
+	$(VERILATOR) --lint-only -Wall -f $(CMAP_F) --top-module $(CMAP_TOP)
 
 lint-slang:
 	$(SLANG) -q -f $(RTL_F) --top $(TOP)
 	$(SLANG) -q -f $(RTL_F) --top $(TOP) $(addprefix -G,$(SMALL_PARAMS))
 	$(foreach size,$(PLX_SIZES),$(SLANG) -q -f $(PLX_F) --top $(PLX_TOP) \
 	    -GPLOT_MAX=$(size) &&) true
+	$(SLANG) -q -f $(CMAP_F) --top $(CMAP_TOP)
 
 # -----------------------------------------------------------------------------
 # Elaboration check of the whole design
@@ -90,6 +95,7 @@ elab:
 	$(call elab_run,$(TOP),-f $(RTL_F),$(addprefix -G ,$(SMALL_PARAMS)))
 	$(call elab_run,$(PLX_TOP),-f $(PLX_F),-G PLOT_MAX=256)
 	$(call elab_run,$(PLX_TOP),-f $(PLX_F),-G PLOT_MAX=8)
+	$(call elab_run,$(CMAP_TOP),-f $(CMAP_F))
 
 # -----------------------------------------------------------------------------
 # Tests
