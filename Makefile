@@ -38,6 +38,7 @@ include dv/plx/unit/run/run.mk
 include dv/plx/unit/asc/asc.mk
 include dv/plx/unit/fin/fin.mk
 include dv/plx/unit/csr/csr.mk
+include dv/cmap/unit/top/top.mk
 
 .PHONY: check lint lint-verilator lint-slang test test-model test-plx-units elab mutants \
         mutants-draw mutants-draw-plx mutants-equiv edge-far clean
@@ -102,7 +103,7 @@ elab:
 # -----------------------------------------------------------------------------
 PLX_UNIT_TESTS := test-plx-in test-plx-run test-plx-asc test-plx-fin test-plx-csr
 
-test: test-model test-log2 test-rank test-cen test-top timing test-plx-units test-plx
+test: test-model test-log2 test-rank test-cen test-top timing test-plx-units test-plx test-cmap-top
 	@echo "test: all test targets passed"
 
 test-model:

@@ -29,7 +29,12 @@ module pk_cmap_vis_chk (
     input logic       g_mapped,
     input logic       g_acc,
     input logic       g_acc_sel,
-    input logic [7:0] g_cnt,
+    input logic       start_now,
+    input logic       match_any,
+    input logic       cnt_look_valid,
+    input logic       geo_change,
+    input logic       vis_complete_q,
+    input logic [7:0] vis_cnt_q,
     input logic [9:0] s1_bin_q,
     input logic       dec_buf_full,
     input logic       dec_buf_err,
@@ -89,8 +94,13 @@ module pk_cmap_vis_chk (
   wire chk_row_complete = dec_buf_full && !dec_buf_err && dec_buf_tagv &&
       (dec_buf_tag == s1_bin_q) && !dec_buf_ref && !dec_buf_eng;
 
+  // A row of count 0 is complete at once, unless a buffer holds its pending
+  // row, and a visit keeps the count it took.
+  wire chk_zero_start = start_now && !match_any && (geo_change || !cnt_look_valid);
+  wire chk_zero_taken = !start_now && vis_complete_q && (vis_cnt_q == 8'd0);
+
   a_mapped_complete :
-  assert property (g_live && g_mapped |-> chk_row_complete || (g_cnt == 8'd0))
+  assert property (g_live && g_mapped |-> chk_row_complete || chk_zero_start || chk_zero_taken)
   else $error("group in bin %0d mapped before its row was complete", s1_bin_q);
 
   // ---------------------------------------------------------------------------
@@ -129,39 +139,44 @@ module pk_cmap_vis_chk (
 endmodule
 
 bind pk_cmap_vis pk_cmap_vis_chk u_pk_cmap_vis_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .rd_cmd_valid (rd_cmd_valid),
-    .rd_cmd_ready (rd_cmd_ready),
-    .rd_cmd_bin   (rd_cmd_bin),
-    .wr_cmd_valid (wr_cmd_valid),
-    .wr_cmd_ready (wr_cmd_ready),
-    .wr_cmd_bin   (wr_cmd_bin),
-    .wr_done      (wr_done),
-    .slot_v_q     (slot_v_q),
-    .slot_bin_0   (slot_bin_q[0]),
-    .slot_bin_1   (slot_bin_q[1]),
-    .wq_have_q    (wq_have_q),
-    .wq_bin_q     (wq_bin_q),
-    .upd_run_q    (upd_run_q),
-    .upd_done     (upd_done),
-    .upd_start    (upd_start),
-    .upd_eng_own  (eng_own[upd_buf_q]),
-    .head_row_done(head_row_done),
-    .head_wr_busy (buf_wr_q[head_buf]),
-    .cell_acc_busy(cell_acc_busy),
-    .slot_head_q  (slot_head_q),
-    .g_live       (g_live),
-    .g_mapped     (g_mapped),
-    .g_acc        (g_acc),
-    .g_acc_sel    (g_acc_sel),
-    .g_cnt        (g_cnt),
-    .s1_bin_q     (s1_bin_q),
-    .dec_buf_full (buf_full_q[g_buf]),
-    .dec_buf_err  (buf_err_q[g_buf]),
-    .dec_buf_tagv (buf_tagv_q[g_buf]),
-    .dec_buf_tag  (buf_tag_q[g_buf]),
-    .dec_buf_ref  (ref_now[g_buf]),
-    .dec_buf_eng  (eng_own[g_buf]),
-    .clear_apply  (clear_apply)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .rd_cmd_valid  (rd_cmd_valid),
+    .rd_cmd_ready  (rd_cmd_ready),
+    .rd_cmd_bin    (rd_cmd_bin),
+    .wr_cmd_valid  (wr_cmd_valid),
+    .wr_cmd_ready  (wr_cmd_ready),
+    .wr_cmd_bin    (wr_cmd_bin),
+    .wr_done       (wr_done),
+    .slot_v_q      (slot_v_q),
+    .slot_bin_0    (slot_bin_q[0]),
+    .slot_bin_1    (slot_bin_q[1]),
+    .wq_have_q     (wq_have_q),
+    .wq_bin_q      (wq_bin_q),
+    .upd_run_q     (upd_run_q),
+    .upd_done      (upd_done),
+    .upd_start     (upd_start),
+    .upd_eng_own   (eng_own[upd_buf_q]),
+    .head_row_done (head_row_done),
+    .head_wr_busy  (buf_wr_q[head_buf]),
+    .cell_acc_busy (cell_acc_busy),
+    .slot_head_q   (slot_head_q),
+    .g_live        (g_live),
+    .g_mapped      (g_mapped),
+    .g_acc         (g_acc),
+    .g_acc_sel     (g_acc_sel),
+    .start_now     (start_now),
+    .match_any     (match_any),
+    .cnt_look_valid(cnt_look_valid),
+    .geo_change    (geo_change),
+    .vis_complete_q(vis_complete_q),
+    .vis_cnt_q     (vis_cnt_q),
+    .s1_bin_q      (s1_bin_q),
+    .dec_buf_full  (buf_full_q[g_buf]),
+    .dec_buf_err   (buf_err_q[g_buf]),
+    .dec_buf_tagv  (buf_tagv_q[g_buf]),
+    .dec_buf_tag   (buf_tag_q[g_buf]),
+    .dec_buf_ref   (ref_now[g_buf]),
+    .dec_buf_eng   (eng_own[g_buf]),
+    .clear_apply   (clear_apply)
 );
