@@ -362,6 +362,7 @@ module pk_cmap_vis (
 
   // Ended visits waiting for or in their update, one per accumulator
   reg [1:0] slot_v_q;
+  reg [1:0] slot_buf_v_q;  // the slot holds its row buffer
   reg [1:0] slot_stale_q;
   reg [1:0] slot_cnt_v_q;
   reg [BUF_W-1:0] slot_buf_q[0:1];
@@ -412,8 +413,8 @@ module pk_cmap_vis (
     buf_free_clean = {NS{1'b0}};
     for (i = 0; i < NB; i = i + 1) begin
       cur_link[i] = cur_have_q && (cur_idx_q == i[BUF_W-1:0]);
-      slot_ref[i] = (slot_v_q[0] && (slot_buf_q[0] == i[BUF_W-1:0])) ||
-          (slot_v_q[1] && (slot_buf_q[1] == i[BUF_W-1:0]));
+      slot_ref[i] = (slot_v_q[0] && slot_buf_v_q[0] && (slot_buf_q[0] == i[BUF_W-1:0])) ||
+          (slot_v_q[1] && slot_buf_v_q[1] && (slot_buf_q[1] == i[BUF_W-1:0]));
       eng_own[i] = (eng_state_q != ENG_IDLE) && (eng_buf_q == i[BUF_W-1:0]);
       buf_free[i] = !cur_link[i] && !slot_ref[i] && !buf_wr_q[i] && !buf_need_q[i] && !eng_own[i];
       buf_free_clean[i] = buf_free[i] && !buf_tagv_q[i];
@@ -439,18 +440,6 @@ module pk_cmap_vis (
     end
   end
 
-  // A row is not read while an update or a write of it is outstanding
-  reg [NS-1:0] pend_hit;
-
-  always @(*) begin
-    pend_hit = {NS{1'b0}};
-    for (i = 0; i < NB; i = i + 1) begin
-      pend_hit[i] = (slot_ref[i] || buf_wr_q[i]) && (buf_tag_q[i] == eng_bin_q);
-    end
-  end
-
-  wire eng_pending = (|pend_hit) || (upd_run_q && (upd_bin_q == eng_bin_q)) ||
-      (wq_have_q && (wq_bin_q == eng_bin_q)) || (wf_have_q && (wf_bin_q == eng_bin_q));
 
   // ===========================================================================
   // Decisions at the first cell
@@ -462,6 +451,37 @@ module pk_cmap_vis (
   wire flagged = s1_short_q || s1_lost_q;
   wire [GEO_W-1:0] geo_new = {s1_rs_q, s1_ab_q, s1_base_q, s1_len_q, s1_m_q};
   wire geo_change = accept && geo_valid_q && (geo_new != geo_q);
+
+  // CLEAR and a geometry change zero the counts at the end of this cycle,
+  // after the group in this cycle has taken its decisions.
+  wire clear_apply = csr_clear || geo_change;
+
+  // An ended visit without a buffer takes the next free one before any
+  // other request, because its accumulator stays held until its update.
+  wire [1:0] slot_wait = slot_v_q & ~slot_buf_v_q;
+  wire slot_alloc_idx = slot_wait[slot_head_q] ? slot_head_q : !slot_head_q;
+  wire slot_alloc = (|slot_wait) && alloc_any && !clear_apply;
+
+  // A waiting slot makes its bin pending
+  wire eng_slot_pend = (slot_wait[0] && (slot_bin_q[0] == eng_bin_q)) ||
+      (slot_wait[1] && (slot_bin_q[1] == eng_bin_q));
+
+  // A row is not read while an update or a write of it is outstanding. The
+  // engine's own buffer is left out, since a visit that ended before its
+  // row arrived still needs that read.
+  reg [NS-1:0] pend_hit;
+
+  always @(*) begin
+    pend_hit = {NS{1'b0}};
+    for (i = 0; i < NB; i = i + 1) begin
+      pend_hit[i] = (eng_buf_q != i[BUF_W-1:0]) && (slot_ref[i] || buf_wr_q[i]) &&
+          (buf_tag_q[i] == eng_bin_q);
+    end
+  end
+
+  wire eng_pending = (|pend_hit) || eng_slot_pend ||
+      (upd_run_q && (upd_buf_q != eng_buf_q) && (upd_bin_q == eng_bin_q)) ||
+      (wq_have_q && (wq_bin_q == eng_bin_q)) || (wf_have_q && (wf_bin_q == eng_bin_q));
 
   // The open visit ends or is dropped
   reg vis_drop_now;
@@ -528,22 +548,25 @@ module pk_cmap_vis (
   end
 
   assign cnt_look_bin = s1_bin_q;
+  assign cnt_clear = clear_apply;
 
   wire match_ready = match_any && buf_full_q[match_idx] && !buf_err_q[match_idx] &&
       !ref_now[match_idx];
-  wire new_zero = !match_any && (geo_change || !cnt_look_valid);
+  wire new_slot_pend = (slot_wait[0] && (slot_bin_q[0] == s1_bin_q)) ||
+      (slot_wait[1] && (slot_bin_q[1] == s1_bin_q));
+  wire new_pend = !geo_change &&
+      (new_slot_pend || (hand_over && !cur_have_q && (vis_bin_q == s1_bin_q)));
+  wire new_zero = !match_any && !new_pend && (geo_change || !cnt_look_valid);
   wire new_ready = match_ready || new_zero;
   wire [COUNT_W-1:0] new_cnt = match_ready ? buf_cnt_q[match_idx] : {COUNT_W{1'b0}};
-  wire new_alloc = start_now && !match_any && alloc_any;
-  wire new_has_buf = match_any || alloc_any;
+  wire new_alloc = start_now && !match_any && !new_pend && alloc_any && !slot_alloc;
 
   // The group's own decisions
   wire g_mapped = start_now ? new_ready : vis_ready;
   wire [COUNT_W-1:0] g_cnt = start_now ? new_cnt : vis_count;
   wire g_valid = g_mapped && (g_cnt >= s1_learn_q);
   wire g_acc_sel = start_now ? acc_next_q : vis_acc_q;
-  wire g_has_buf = start_now ? new_has_buf : cur_have_q;
-  wire g_held = slot_v_q[g_acc_sel] || !g_has_buf;
+  wire g_held = slot_v_q[g_acc_sel];
   wire g_acc = !flagged && !g_held;
   wire g_acc_first = start_now || (vis_g_q == {GROUPS_W{1'b0}});
   wire [BUF_W-1:0] g_buf = start_now ? (match_any ? match_idx : alloc_idx) : cur_idx_q;
@@ -558,15 +581,6 @@ module pk_cmap_vis (
   assign dec_acc_sel = g_acc_sel;
   assign dec_rs = s1_rs_q;
   assign dec_offset = s1_offset_q;
-
-  // ===========================================================================
-  // Clear
-  // ===========================================================================
-  // CLEAR and a geometry change zero the counts at the end of this cycle,
-  // after the group in this cycle has taken its decisions.
-  wire clear_apply = csr_clear || geo_change;
-
-  assign cnt_clear = clear_apply;
 
   // ===========================================================================
   // Groups and the open visit
@@ -584,8 +598,27 @@ module pk_cmap_vis (
     end
   end
 
-  wire cur_alloc = vis_open_q && !vis_closes && !cur_have_q && !vis_drop_q && !clear_apply &&
-      alloc_any;
+  // An open visit without a buffer takes the buffer of its bin once one
+  // holds it, and otherwise a free one unless its row is pending.
+  reg cur_match_any;
+  reg [BUF_W-1:0] cur_match_idx;
+
+  always @(*) begin
+    cur_match_any = 1'b0;
+    cur_match_idx = {BUF_W{1'b0}};
+    for (i = 0; i < NB; i = i + 1) begin
+      if (buf_tagv_q[i] && (buf_tag_q[i] == vis_bin_q)) begin
+        cur_match_any = 1'b1;
+        cur_match_idx = i[BUF_W-1:0];
+      end
+    end
+  end
+
+  wire cur_seek = vis_open_q && !vis_closes && !cur_have_q && !vis_drop_q && !clear_apply;
+  wire cur_link_now = cur_seek && cur_match_any;
+  wire cur_slot_pend = (slot_wait[0] && (slot_bin_q[0] == vis_bin_q)) ||
+      (slot_wait[1] && (slot_bin_q[1] == vis_bin_q));
+  wire cur_alloc = cur_seek && !cur_match_any && !cur_slot_pend && alloc_any && !slot_alloc;
   wire vis_takes = vis_open_q && !vis_closes && !vis_complete_q && cur_ready;
 
   always @(posedge clk or negedge rst_n) begin
@@ -618,7 +651,7 @@ module pk_cmap_vis (
         vis_drop_q     <= csr_clear;
         vis_complete_q <= new_ready;
         vis_cnt_q      <= new_cnt;
-        cur_have_q     <= new_has_buf;
+        cur_have_q     <= match_any || new_alloc;
         cur_idx_q      <= g_buf;
       end else begin
         if (cont_now) begin
@@ -632,7 +665,10 @@ module pk_cmap_vis (
           vis_complete_q <= 1'b1;
           vis_cnt_q      <= vis_count;
         end
-        if (cur_alloc) begin
+        if (cur_link_now) begin
+          cur_have_q <= 1'b1;
+          cur_idx_q  <= cur_match_idx;
+        end else if (cur_alloc) begin
           cur_have_q <= 1'b1;
           cur_idx_q  <= alloc_idx;
         end
@@ -688,6 +724,8 @@ module pk_cmap_vis (
   wire [BIN_W-1:0] bin_mask = ~({BIN_W{1'b1}} << geo_ab_q);
   wire [BIN_W-1:0] pf_bin = (vis_bin_q + step_q) & bin_mask;
 
+  wire pf_slot_pend = (slot_wait[0] && (slot_bin_q[0] == pf_bin)) ||
+      (slot_wait[1] && (slot_bin_q[1] == pf_bin));
   reg pf_hit;
 
   always @(*) begin
@@ -700,7 +738,8 @@ module pk_cmap_vis (
   end
 
   wire pf_alloc = vis_open_q && !vis_closes && cur_have_q && !vis_drop_q && !first_beat &&
-      !clear_apply && !pf_hit && (pf_bin != vis_bin_q) && alloc_any;
+      !slot_alloc && !pf_slot_pend && !clear_apply && !pf_hit && (pf_bin != vis_bin_q) &&
+      alloc_any;
 
   // A queued request for a bin that is no longer wanted is dropped
   reg [NS-1:0] need_cancel;
@@ -726,6 +765,13 @@ module pk_cmap_vis (
       if (buf_need_q[i] && !need_cancel[i]) begin
         eng_pick = i[BUF_W-1:0];
       end
+    end
+    if (slot_v_q[!slot_head_q] && slot_buf_v_q[!slot_head_q] &&
+        buf_need_q[slot_buf_q[!slot_head_q]]) begin
+      eng_pick = slot_buf_q[!slot_head_q];
+    end
+    if (slot_v_q[slot_head_q] && slot_buf_v_q[slot_head_q] && buf_need_q[slot_buf_q[slot_head_q]]) begin
+      eng_pick = slot_buf_q[slot_head_q];
     end
     if (cur_have_q && buf_need_q[cur_idx_q]) begin
       eng_pick = cur_idx_q;
@@ -814,7 +860,8 @@ module pk_cmap_vis (
   // ===========================================================================
   wire head = slot_head_q;
   wire [BUF_W-1:0] head_buf = slot_buf_q[head];
-  wire head_row_done = (buf_full_q[head_buf] || buf_err_q[head_buf]) && !buf_need_q[head_buf] &&
+  wire head_row_done = slot_buf_v_q[head] && (buf_full_q[head_buf] || buf_err_q[head_buf]) &&
+      !buf_need_q[head_buf] &&
       !eng_own[head_buf];
   wire head_ready = slot_v_q[head] && head_row_done && !buf_wr_q[head_buf];
   wire upd_go = head_ready && !upd_run_q && !upd_done && !wq_have_q && !cell_acc_busy[head];
@@ -945,7 +992,7 @@ module pk_cmap_vis (
 
   always @(*) begin
     for (i = 0; i < 2; i = i + 1) begin
-      slot_row_done[i] = (buf_full_q[slot_buf_q[i]] || buf_err_q[slot_buf_q[i]]) &&
+      slot_row_done[i] = slot_buf_v_q[i] && (buf_full_q[slot_buf_q[i]] || buf_err_q[slot_buf_q[i]]) &&
           !buf_need_q[slot_buf_q[i]] && !eng_own[slot_buf_q[i]];
     end
 
@@ -979,6 +1026,7 @@ module pk_cmap_vis (
       slot_head_q  <= 1'b0;
       slot_stale_q <= 2'b00;
       slot_cnt_v_q <= 2'b00;
+      slot_buf_v_q <= 2'b00;
       for (i = 0; i < 2; i = i + 1) begin
         slot_buf_q[i]   <= {BUF_W{1'b0}};
         slot_bin_q[i]   <= {BIN_W{1'b0}};
@@ -997,6 +1045,7 @@ module pk_cmap_vis (
       if (new_slot) begin
         slot_stale_q[vis_acc_q] <= clear_apply;
         slot_cnt_v_q[vis_acc_q] <= vis_ready;
+        slot_buf_v_q[vis_acc_q] <= cur_have_q;
         slot_buf_q[vis_acc_q]   <= cur_idx_q;
         slot_bin_q[vis_acc_q]   <= vis_bin_q;
         slot_g_q[vis_acc_q]     <= vis_g_q;
@@ -1004,6 +1053,10 @@ module pk_cmap_vis (
         slot_cnt_q[vis_acc_q]   <= vis_count;
         slot_cells_q[vis_acc_q] <= geo_cells_q;
         slot_base_q[vis_acc_q]  <= geo_base_q;
+      end
+      if (slot_alloc) begin
+        slot_buf_v_q[slot_alloc_idx] <= 1'b1;
+        slot_buf_q[slot_alloc_idx]   <= alloc_idx;
       end
     end
   end
@@ -1079,11 +1132,12 @@ module pk_cmap_vis (
       end
 
       // Allocation, after the clear so that a geometry change keeps it
-      if (new_alloc || cur_alloc || pf_alloc) begin
-        buf_tag_q[alloc_idx]  <= new_alloc ? s1_bin_q : cur_alloc ? vis_bin_q : pf_bin;
+      if (slot_alloc || new_alloc || cur_alloc || pf_alloc) begin
+        buf_tag_q[alloc_idx] <= slot_alloc ? slot_bin_q[slot_alloc_idx] :
+            new_alloc ? s1_bin_q : cur_alloc ? vis_bin_q : pf_bin;
         buf_tagv_q[alloc_idx] <= 1'b1;
         buf_full_q[alloc_idx] <= 1'b0;
-        buf_err_q[alloc_idx]  <= 1'b0;
+        buf_err_q[alloc_idx] <= 1'b0;
         buf_need_q[alloc_idx] <= 1'b1;
       end
     end

@@ -15,6 +15,10 @@ module pk_cmap_vis_chk (
     input logic [1:0] slot_v_q,
     input logic [9:0] slot_bin_0,
     input logic [9:0] slot_bin_1,
+    input logic [1:0] slot_buf_v_q,
+    input logic [1:0] slot_buf_0,
+    input logic [1:0] slot_buf_1,
+    input logic [1:0] eng_buf_q,
     input logic       wq_have_q,
     input logic [9:0] wq_bin_q,
     input logic       upd_run_q,
@@ -80,9 +84,14 @@ module pk_cmap_vis_chk (
   assert property (rd_issue |-> !(chk_wr_busy && !wr_done && (chk_wr_bin == rd_cmd_bin)))
   else $error("read of bin %0d while its write is unanswered", rd_cmd_bin);
 
+  // A visit that ended before its own row arrived still reads that row
+  // into its own buffer, and no other read of a pending row is issued.
+  wire chk_own_0 = slot_buf_v_q[0] && (slot_buf_0 == eng_buf_q);
+  wire chk_own_1 = slot_buf_v_q[1] && (slot_buf_1 == eng_buf_q);
+
   a_no_read_of_pending :
-  assert property (rd_issue |-> !(slot_v_q[0] && (slot_bin_0 == rd_cmd_bin)) &&
-                   !(slot_v_q[1] && (slot_bin_1 == rd_cmd_bin)) &&
+  assert property (rd_issue |-> !(slot_v_q[0] && !chk_own_0 && (slot_bin_0 == rd_cmd_bin)) &&
+                   !(slot_v_q[1] && !chk_own_1 && (slot_bin_1 == rd_cmd_bin)) &&
                    !(wq_have_q && (wq_bin_q == rd_cmd_bin)))
   else $error("read of bin %0d while its update is outstanding", rd_cmd_bin);
 
@@ -96,7 +105,9 @@ module pk_cmap_vis_chk (
 
   // A row of count 0 is complete at once, unless a buffer holds its pending
   // row, and a visit keeps the count it took.
-  wire chk_zero_start = start_now && !match_any && (geo_change || !cnt_look_valid);
+  wire chk_pend = (slot_v_q[0] && !slot_buf_v_q[0] && (slot_bin_0 == s1_bin_q)) ||
+      (slot_v_q[1] && !slot_buf_v_q[1] && (slot_bin_1 == s1_bin_q));
+  wire chk_zero_start = start_now && !match_any && (geo_change || (!cnt_look_valid && !chk_pend));
   wire chk_zero_taken = !start_now && vis_complete_q && (vis_cnt_q == 8'd0);
 
   a_mapped_complete :
@@ -151,6 +162,10 @@ bind pk_cmap_vis pk_cmap_vis_chk u_pk_cmap_vis_chk (
     .slot_v_q      (slot_v_q),
     .slot_bin_0    (slot_bin_q[0]),
     .slot_bin_1    (slot_bin_q[1]),
+    .slot_buf_v_q  (slot_buf_v_q),
+    .slot_buf_0    (slot_buf_q[0]),
+    .slot_buf_1    (slot_buf_q[1]),
+    .eng_buf_q     (eng_buf_q),
     .wq_have_q     (wq_have_q),
     .wq_bin_q      (wq_bin_q),
     .upd_run_q     (upd_run_q),

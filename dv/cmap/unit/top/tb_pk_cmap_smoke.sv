@@ -593,6 +593,11 @@ module tb;
         end
       end
     end
+    apb_read(CMAP_REG_STATUS, rd);
+    if (rd[3:1] != 3'b000) begin
+      $display("TB FAIL test=%s block still busy after the memory went idle, STATUS %h", test, rd);
+      errors++;
+    end
     apb_read(CMAP_REG_CNT_GROUPS, rd);
     apb_read(CMAP_REG_CNT_MAPPED, rd_mapped);
     apb_read(CMAP_REG_CNT_UNMAPPED, rd_unmapped);
