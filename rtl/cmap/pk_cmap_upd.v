@@ -86,6 +86,7 @@ module pk_cmap_upd (
     end
   endfunction
 
+  // A new row (c = 0) gets k = 0 and so takes x, like K = 0.
   wire [LOG_W-1:0] start_log = log2_floor({1'b0, upd_count} + 1'b1);
   wire [CMAP_K_W-1:0] start_k = (start_log > {1'b0, upd_k}) ? upd_k : start_log[CMAP_K_W-1:0];
   // Only the word bits of n - 1 are kept, and n is at most 1024.
@@ -110,7 +111,7 @@ module pk_cmap_upd (
       row_cells_q     <= upd_cells;
       row_groups_q    <= upd_groups;
       row_k_q         <= start_k;
-      row_plain_q     <= (upd_count == 0) || (start_k == 0);
+      row_plain_q     <= (start_k == 0);
       row_last_word_q <= start_last_cell[CELLS_W-2:LANE_W];
     end
   end
