@@ -35,6 +35,7 @@ include dv/plx/unit/run/run.mk
 include dv/plx/unit/asc/asc.mk
 include dv/plx/unit/fin/fin.mk
 include dv/plx/unit/csr/csr.mk
+include dv/cmap/unit/cmap_unit.mk
 
 .PHONY: check lint lint-verilator lint-slang test test-model test-plx-units elab mutants \
         mutants-draw mutants-draw-plx mutants-equiv edge-far clean
