@@ -149,11 +149,24 @@ module pk_cmap_csr (
   // ---------------------------------------------------------------------------
   // Range checks
   // ---------------------------------------------------------------------------
-  // 4 KiB pages of a map of 2^AB rows, for AB of 4 to 10
-  function automatic [CMAP_BASE_W:0] map_pages;
+  // A map of 2^AB rows spans 2^(AB-1) pages of 4 KiB and must end at or
+  // below 2^32. It does unless the page bits from AB-1 up are all ones with
+  // a page bit below them set. The test is a mask per AB, which is shallower
+  // than the sum, because it sits on the path from paddr to pslverr.
+  function automatic map_fits;
+    input [CMAP_BASE_W-1:0] page;
     input [CMAP_AB_W-1:0] ab;
     begin
-      map_pages = {{CMAP_BASE_W{1'b0}}, 1'b1} << (ab - 1'b1);
+      case (ab)
+        4'd4:    map_fits = !(&page[19:3] && |page[2:0]);
+        4'd5:    map_fits = !(&page[19:4] && |page[3:0]);
+        4'd6:    map_fits = !(&page[19:5] && |page[4:0]);
+        4'd7:    map_fits = !(&page[19:6] && |page[5:0]);
+        4'd8:    map_fits = !(&page[19:7] && |page[6:0]);
+        4'd9:    map_fits = !(&page[19:8] && |page[7:0]);
+        4'd10:   map_fits = !(&page[19:9] && |page[8:0]);
+        default: map_fits = 1'b1;
+      endcase
     end
   endfunction
 
@@ -164,15 +177,12 @@ module pk_cmap_csr (
   wire [CMAP_AB_W-1:0] wr_ab = pwdata[CMAP_GEOM_AB_LSB+:CMAP_AB_W];
   wire [CMAP_LEARN_W-1:0] wr_learn = pwdata[CMAP_UPDATE_LEARN_LSB+:CMAP_LEARN_W];
 
-  // The map must end at or below 2^32. It spans 2^(AB-1) pages of 4 KiB,
-  // and BASE and GEOM are each checked against the other's register.
-  wire [CMAP_BASE_W:0] map_end_base = {1'b0, pwdata[DW-1:BASE_LSB]} + map_pages(csr_ab);
-  wire [CMAP_BASE_W:0] map_end_geom = {1'b0, csr_base_q} + map_pages(wr_ab);
-  wire [CMAP_BASE_W:0] map_end_max = {1'b1, {CMAP_BASE_W{1'b0}}};
-
-  wire base_legal = (pwdata[BASE_LSB-1:0] == 0) && (map_end_base <= map_end_max);
+  // BASE and GEOM are each checked against the other's register
+  wire base_legal = (pwdata[BASE_LSB-1:0] == 0) && map_fits(pwdata[DW-1:BASE_LSB], csr_ab);
   wire geom_legal = ((pwdata & ~GEOM_MASK) == 0) && (wr_rs <= CMAP_RS_MAX) &&
-      (wr_ab >= CMAP_AB_MIN) && (wr_ab <= CMAP_AB_MAX) && (map_end_geom <= map_end_max);
+      (wr_ab >= CMAP_AB_MIN) && (wr_ab <= CMAP_AB_MAX) && map_fits(
+      csr_base_q, wr_ab
+  );
   wire update_legal = ((pwdata & ~UPDATE_MASK) == 0) && (wr_learn >= CMAP_LEARN_MIN);
   wire offset_legal = ((pwdata & ~OFFSET_MASK) == 0);
   // A non-modifiable memory type may be neither allocating nor cacheable
