@@ -2,9 +2,10 @@
 # cmap_unit.mk : clutter map unit tests and unit lint
 # =============================================================================
 # Included from the top Makefile and run from the repository root. The AXI
-# engine runs against a memory model of the testbench, and the row update
-# against vectors from gen_upd_vectors.py. Each runs in Verilator and in the
-# simulator through sim_run from the tools include.
+# engine runs against a memory model of the testbench, the row update against
+# vectors from gen_upd_vectors.py, and the register unit through directed
+# accesses. Each runs in Verilator and in the simulator through sim_run from
+# the tools include.
 
 VERILATOR ?= verilator
 SLANG     ?= slang
@@ -17,9 +18,10 @@ VL_UNIT_FLAGS := --binary --timing --assert --timescale 1ns/1ps -Wno-lint -Wno-s
 
 .PHONY: test-cmap-axi test-cmap-axi-verilator test-cmap-axi-sim \
         test-cmap-upd test-cmap-upd-verilator test-cmap-upd-sim \
+        test-cmap-csr test-cmap-csr-verilator test-cmap-csr-sim \
         test-cmap-units test-cmap-units-build lint-cmap-units
 
-test-cmap-units: test-cmap-axi test-cmap-upd
+test-cmap-units: test-cmap-axi test-cmap-upd test-cmap-csr
 
 # -----------------------------------------------------------------------------
 # AXI row engine
@@ -96,11 +98,35 @@ test-cmap-upd-sim: $(CMAP_UPD_VECS)
 	done
 	$(call sim_run_random,-f $(CMAP_UPD_F),tb,7,+vectors=$(CMAP_UPD_BUILD)/vectors_1.txt,pk_cmap_upd)
 
+# -----------------------------------------------------------------------------
+# Register unit
+# -----------------------------------------------------------------------------
+CMAP_CSR_BUILD := $(BUILD_DIR)/cmap_csr
+CMAP_CSR_F     := $(CMAP_UNIT_DIR)/csr/tb_pk_cmap_csr.f
+CMAP_CSR_SRCS  := $(filter-out +%,$(shell grep -v '^//' $(CMAP_CSR_F))) rtl/include/pk_cmap_defs.vh
+
+$(CMAP_CSR_BUILD)/obj/Vtb: $(CMAP_CSR_SRCS) $(CMAP_CSR_F)
+	@mkdir -p $(CMAP_CSR_BUILD)
+	$(VERILATOR) $(VL_UNIT_FLAGS) --Mdir $(CMAP_CSR_BUILD)/obj --top-module tb \
+	    -f $(CMAP_CSR_F) -o Vtb
+
+test-cmap-csr: test-cmap-csr-verilator test-cmap-csr-sim
+
+test-cmap-csr-verilator: $(CMAP_CSR_BUILD)/obj/Vtb
+	$(CMAP_CSR_BUILD)/obj/Vtb +verilator+rand+reset+2
+
+test-cmap-csr-sim:
+	$(if $(sim_run),,$(error sim_run is not defined, include the tools make file))
+	$(call sim_run,-f $(CMAP_CSR_F),tb,1,)
+	$(call sim_run_random,-f $(CMAP_CSR_F),tb,3,,pk_cmap_csr)
+
 # Every build that test-cmap-units runs on, without a run
-test-cmap-units-build: $(CMAP_AXI_BUILD)/obj/Vtb $(CMAP_UPD_BUILD)/obj/Vtb $(CMAP_UPD_VECS)
+test-cmap-units-build: $(CMAP_AXI_BUILD)/obj/Vtb $(CMAP_UPD_BUILD)/obj/Vtb $(CMAP_UPD_VECS) \
+                       $(CMAP_CSR_BUILD)/obj/Vtb
 	$(if $(sim_build),,$(error sim_build is not defined, include the tools make file))
 	$(call sim_build,-f $(CMAP_AXI_F),tb)
 	$(call sim_build,-f $(CMAP_UPD_F),tb)
+	$(call sim_build,-f $(CMAP_CSR_F),tb)
 
 # -----------------------------------------------------------------------------
 # Lint of each unit alone
