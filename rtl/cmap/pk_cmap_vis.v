@@ -526,6 +526,16 @@ module pk_cmap_vis (
   wire vis_ready = vis_complete_q || cur_ready;
   wire [COUNT_W-1:0] vis_count = vis_complete_q ? vis_cnt_q : buf_cnt_q[cur_idx_q];
 
+  // A buffer that the ending visit gives up keeps no row for the next one
+  reg [NS-1:0] release_now;
+
+  always @(*) begin
+    release_now = {NS{1'b0}};
+    for (i = 0; i < NB; i = i + 1) begin
+      release_now[i] = cur_link[i] && vis_closes && !hand_over && !slot_ref[i] && !buf_wr_q[i];
+    end
+  end
+
   // Lookup of a new visit's bin. A geometry change clears the map before it.
   reg [NS-1:0] match;
   reg match_any;
@@ -538,7 +548,7 @@ module pk_cmap_vis (
     match     = {NS{1'b0}};
     ref_now   = {NS{1'b0}};
     for (i = 0; i < NB; i = i + 1) begin
-      match[i]   = !geo_change && buf_tagv_q[i] && (buf_tag_q[i] == s1_bin_q);
+      match[i]   = !geo_change && buf_tagv_q[i] && (buf_tag_q[i] == s1_bin_q) && !release_now[i];
       ref_now[i] = slot_ref[i] || (hand_over && cur_link[i]);
       if (match[i]) begin
         match_any = 1'b1;
@@ -741,12 +751,17 @@ module pk_cmap_vis (
       !slot_alloc && !pf_slot_pend && !clear_apply && !pf_hit && (pf_bin != vis_bin_q) &&
       alloc_any;
 
-  // A queued request for a bin that is no longer wanted is dropped
+  // A queued request for a bin that is no longer wanted is dropped. A row
+  // is kept only while it is filled, prefetched for the open visit, in use
+  // or pending, because a visit takes no row but those.
   reg [NS-1:0] need_cancel;
+  reg [NS-1:0] buf_drop;
 
   always @(*) begin
     need_cancel = {NS{1'b0}};
+    buf_drop    = {NS{1'b0}};
     for (i = 0; i < NB; i = i + 1) begin
+      buf_drop[i] = buf_free[i] && buf_tagv_q[i] && (!vis_open_q || (buf_tag_q[i] != pf_bin));
       need_cancel[i] = buf_need_q[i] && !cur_link[i] && !slot_ref[i] && !eng_own[i] &&
           (!vis_open_q || (buf_tag_q[i] != pf_bin));
     end
@@ -1078,12 +1093,7 @@ module pk_cmap_vis (
     end else begin
       // Requests no longer wanted
       buf_need_q <= buf_need_q & ~need_cancel;
-      buf_tagv_q <= buf_tagv_q & ~need_cancel;
-
-      // A released row that ended with a read error is not kept
-      if (vis_closes && cur_have_q && !hand_over && buf_err_q[cur_idx_q]) begin
-        buf_tagv_q[cur_idx_q] <= 1'b0;
-      end
+      buf_tagv_q <= buf_tagv_q & ~need_cancel & ~buf_drop;
 
       // Row engine
       if (eng_zero) begin

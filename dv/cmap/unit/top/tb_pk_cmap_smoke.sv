@@ -606,7 +606,8 @@ module tb;
                rd_mapped, rd_unmapped, accepted);
       errors++;
     end
-    if (valid_groups == 0) begin
+    // A memory much slower than a visit may leave every group unmapped
+    if (valid_groups == 0 && lat_max <= 1000) begin
       $display("TB FAIL test=%s no group ever had a valid return", test);
       errors++;
     end
