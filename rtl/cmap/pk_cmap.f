@@ -8,6 +8,7 @@ rtl/cmap/pk_cmap_csr.v
 rtl/cmap/pk_cmap_cnt.v
 rtl/cmap/pk_cmap_cell.v
 rtl/cmap/pk_cmap_vis.v
+rtl/cmap/pk_cmap_slot.v
 rtl/cmap/pk_cmap_div.v
 rtl/cmap/pk_cmap_upd.v
 rtl/cmap/pk_cmap_axi.v

@@ -79,6 +79,7 @@ module pk_cmap (
   localparam CELL_W = CMAP_CELL_W;
   localparam BIN_W = CMAP_BIN_W;
   localparam COUNT_W = CMAP_COUNT_W;
+  localparam NS = 4;  // buffer index space of the visit unit
 
   // ---------------------------------------------------------------------------
   // Reset
@@ -112,7 +113,7 @@ module pk_cmap (
   wire                        ev_mapped;
   wire                        ev_unmapped;
   wire                        ev_not_acc;
-  wire                        ev_visit;
+
   wire                        ev_oversize;
   wire                        ev_flagged;
   wire                        ev_acc_held;
@@ -154,11 +155,7 @@ module pk_cmap (
   wire                        cnt_rd_ready;
   wire [           BIN_W-1:0] cnt_rd_bin;
   wire [         COUNT_W-1:0] cnt_rd_count;
-  wire                        cnt_set_en;
-  wire [           BIN_W-1:0] cnt_set_bin;
-  wire [         COUNT_W-1:0] cnt_set_count;
-  wire                        cnt_kill_en;
-  wire [           BIN_W-1:0] cnt_kill_bin;
+
 
   // ---------------------------------------------------------------------------
   // Row engine, update and buffer owners
@@ -192,6 +189,46 @@ module pk_cmap (
   wire [           BIN_W-1:0] rd_done_bin;
   wire [           BIN_W-1:0] wr_done_bin;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // ---------------------------------------------------------------------------
+  // Ended visits, buffer state and write queue
+  // ---------------------------------------------------------------------------
+  wire                        end_valid;
+  wire                        end_acc;
+  wire                        end_ready;
+  wire                        end_cnt_valid;
+  wire [         COUNT_W-1:0] end_cnt;
+  wire                        end_buf_valid;
+  wire [           BUF_W-1:0] end_buf;
+  wire [           BIN_W-1:0] end_bin;
+  wire [   CMAP_GROUPS_W-1:0] end_groups;
+  wire [        CMAP_K_W-1:0] end_k;
+  wire [    CMAP_CELLS_W-1:0] end_cells;
+  wire [     CMAP_BASE_W-1:0] end_base;
+  wire                        vis_clear;
+  wire [              NS-1:0] buf_full;
+  wire [              NS-1:0] buf_err;
+  wire [              NS-1:0] buf_need;
+  wire [              NS-1:0] buf_wr;
+  wire [              NS-1:0] buf_eng;
+  wire [      NS*COUNT_W-1:0] buf_cnt;
+  wire                        alloc_any;
+  wire [           BUF_W-1:0] alloc_idx;
+  wire [                 1:0] slot_valid;
+  wire [                 1:0] slot_buf_valid;
+  wire [         2*BUF_W-1:0] slot_buf;
+  wire [         2*BIN_W-1:0] slot_bin;
+  wire                        slot_head;
+  wire                        slot_alloc;
+  wire [           BIN_W-1:0] slot_alloc_bin;
+  wire [           BIN_W-1:0] upd_bin;
+  wire                        upd_enters;
+  wire [         COUNT_W-1:0] upd_newcnt;
+  wire                        wq_have;
+  wire [           BIN_W-1:0] wq_bin;
+  wire                        wf_have;
+  wire [           BIN_W-1:0] wf_bin;
+  wire                        wr_kill;
 
   wire [           BUF_W-1:0] own_fill_buf;
   wire                        own_upd_run;
@@ -272,7 +309,7 @@ module pk_cmap (
       .ev_mapped     (ev_mapped),
       .ev_unmapped   (ev_unmapped),
       .ev_not_acc    (ev_not_acc),
-      .ev_visit      (ev_visit),
+      .ev_visit      (upd_start),
       .ev_row_written(wr_done),
       .ev_read_err   (rd_done && rd_done_err),
       .ev_write_err  (wr_done && wr_done_err),
@@ -318,103 +355,183 @@ module pk_cmap (
   );
 
   pk_cmap_vis u_vis (
-      .clk            (clk),
-      .rst_n          (rst_sync_n),
-      .tap_valid      (tap_valid),
-      .tap_first      (tap_first),
-      .tap_len        (tap_len),
-      .tap_m          (tap_m),
-      .tap_azim       (tap_azim),
-      .tap_seq        (tap_seq),
-      .tap_short      (tap_short),
-      .tap_lost       (tap_lost),
-      .s1_valid       (s1_valid),
-      .s1_first       (s1_first),
-      .s1_last        (s1_last),
-      .csr_enable     (csr_enable),
-      .csr_clear      (csr_clear),
-      .csr_base       (csr_base),
-      .csr_rs         (csr_rs),
-      .csr_ab         (csr_ab),
-      .csr_k          (csr_k),
-      .csr_learn      (csr_learn),
-      .csr_offset     (csr_offset),
-      .csr_axcache    (csr_axcache),
-      .csr_axprot     (csr_axprot),
-      .dec_beat       (dec_beat),
-      .dec_load       (dec_load),
-      .dec_valid      (dec_valid),
-      .dec_acc        (dec_acc),
-      .dec_acc_first  (dec_acc_first),
-      .dec_buf        (dec_buf),
-      .dec_acc_sel    (dec_acc_sel),
-      .dec_rs         (dec_rs),
-      .dec_offset     (dec_offset),
-      .cell_acc_busy  (cell_acc_busy),
-      .cnt_clear      (cnt_clear),
-      .cnt_look_bin   (cnt_look_bin),
-      .cnt_look_valid (cnt_look_valid),
-      .cnt_rd_en      (cnt_rd_en),
-      .cnt_rd_ready   (cnt_rd_ready),
-      .cnt_rd_bin     (cnt_rd_bin),
-      .cnt_rd_count   (cnt_rd_count),
-      .cnt_set_en     (cnt_set_en),
-      .cnt_set_bin    (cnt_set_bin),
-      .cnt_set_count  (cnt_set_count),
-      .cnt_kill_en    (cnt_kill_en),
-      .cnt_kill_bin   (cnt_kill_bin),
-      .axi_axcache    (axi_axcache),
-      .axi_axprot     (axi_axprot),
-      .rd_cmd_valid   (rd_cmd_valid),
-      .rd_cmd_ready   (rd_cmd_ready),
-      .rd_cmd_addr    (rd_cmd_addr),
-      .rd_cmd_beats   (rd_cmd_beats),
-      .rd_cmd_bin     (rd_cmd_bin),
-      .rd_done        (rd_done),
-      .rd_done_err    (rd_done_err),
-      .wr_cmd_valid   (wr_cmd_valid),
-      .wr_cmd_ready   (wr_cmd_ready),
-      .wr_cmd_addr    (wr_cmd_addr),
-      .wr_cmd_beats   (wr_cmd_beats),
-      .wr_cmd_bin     (wr_cmd_bin),
-      .wr_done        (wr_done),
-      .wr_done_err    (wr_done_err),
-      .own_fill_buf   (own_fill_buf),
-      .own_upd_run    (own_upd_run),
-      .own_upd_buf    (own_upd_buf),
-      .own_upd_acc    (own_upd_acc),
-      .own_wout_buf   (own_wout_buf),
-      .zero_en        (zero_en),
-      .zero_buf       (zero_buf),
-      .zero_addr      (zero_addr),
-      .upd_start      (upd_start),
-      .upd_cells      (upd_cells),
-      .upd_groups     (upd_groups),
-      .upd_k          (upd_k),
-      .upd_count      (upd_count),
-      .upd_done       (upd_done),
-      .ev_group       (ev_group),
-      .ev_mapped      (ev_mapped),
-      .ev_unmapped    (ev_unmapped),
-      .ev_not_acc     (ev_not_acc),
-      .ev_oversize    (ev_oversize),
-      .ev_flagged     (ev_flagged),
-      .ev_acc_held    (ev_acc_held),
-      .ev_visit       (ev_visit),
-      .st_enabled     (st_enabled),
-      .st_visit       (st_visit),
-      .st_upd_busy    (st_upd_busy),
+      .clk           (clk),
+      .rst_n         (rst_sync_n),
+      .tap_valid     (tap_valid),
+      .tap_first     (tap_first),
+      .tap_len       (tap_len),
+      .tap_m         (tap_m),
+      .tap_azim      (tap_azim),
+      .tap_seq       (tap_seq),
+      .tap_short     (tap_short),
+      .tap_lost      (tap_lost),
+      .s1_valid      (s1_valid),
+      .s1_first      (s1_first),
+      .s1_last       (s1_last),
+      .csr_enable    (csr_enable),
+      .csr_clear     (csr_clear),
+      .csr_base      (csr_base),
+      .csr_rs        (csr_rs),
+      .csr_ab        (csr_ab),
+      .csr_k         (csr_k),
+      .csr_learn     (csr_learn),
+      .csr_offset    (csr_offset),
+      .csr_axcache   (csr_axcache),
+      .csr_axprot    (csr_axprot),
+      .dec_beat      (dec_beat),
+      .dec_load      (dec_load),
+      .dec_valid     (dec_valid),
+      .dec_acc       (dec_acc),
+      .dec_acc_first (dec_acc_first),
+      .dec_buf       (dec_buf),
+      .dec_acc_sel   (dec_acc_sel),
+      .dec_rs        (dec_rs),
+      .dec_offset    (dec_offset),
+      .cnt_clear     (cnt_clear),
+      .cnt_look_bin  (cnt_look_bin),
+      .cnt_look_valid(cnt_look_valid),
+      .cnt_rd_en     (cnt_rd_en),
+      .cnt_rd_ready  (cnt_rd_ready),
+      .cnt_rd_bin    (cnt_rd_bin),
+      .cnt_rd_count  (cnt_rd_count),
+
+      .axi_axcache (axi_axcache),
+      .axi_axprot  (axi_axprot),
+      .rd_cmd_valid(rd_cmd_valid),
+      .rd_cmd_ready(rd_cmd_ready),
+      .rd_cmd_addr (rd_cmd_addr),
+      .rd_cmd_beats(rd_cmd_beats),
+      .rd_cmd_bin  (rd_cmd_bin),
+      .rd_done     (rd_done),
+      .rd_done_err (rd_done_err),
+      .wr_done     (wr_done),
+      .own_fill_buf(own_fill_buf),
+      .own_upd_run (own_upd_run),
+      .own_upd_buf (own_upd_buf),
+
+      .own_wout_buf  (own_wout_buf),
+      .zero_en       (zero_en),
+      .zero_buf      (zero_buf),
+      .zero_addr     (zero_addr),
+      .upd_done      (upd_done),
+      .upd_enters    (upd_enters),
+      .upd_bin       (upd_bin),
+      .upd_newcnt    (upd_newcnt),
+      .slot_valid    (slot_valid),
+      .slot_buf_valid(slot_buf_valid),
+      .slot_buf      (slot_buf),
+      .slot_bin      (slot_bin),
+      .slot_head     (slot_head),
+      .slot_alloc    (slot_alloc),
+      .slot_alloc_bin(slot_alloc_bin),
+      .wq_have       (wq_have),
+      .wq_bin        (wq_bin),
+      .wf_have       (wf_have),
+      .wf_bin        (wf_bin),
+      .wr_kill       (wr_kill),
+      .end_valid     (end_valid),
+      .end_acc       (end_acc),
+      .end_ready     (end_ready),
+      .end_cnt_valid (end_cnt_valid),
+      .end_cnt       (end_cnt),
+      .end_buf_valid (end_buf_valid),
+      .end_buf       (end_buf),
+      .end_bin       (end_bin),
+      .end_groups    (end_groups),
+      .end_k         (end_k),
+      .end_cells     (end_cells),
+      .end_base      (end_base),
+      .vis_clear     (vis_clear),
+      .buf_full      (buf_full),
+      .buf_err       (buf_err),
+      .buf_need      (buf_need),
+      .buf_wr        (buf_wr),
+      .buf_eng       (buf_eng),
+      .buf_cnt       (buf_cnt),
+      .alloc_any     (alloc_any),
+      .alloc_idx     (alloc_idx),
+      .ev_group      (ev_group),
+      .ev_mapped     (ev_mapped),
+      .ev_unmapped   (ev_unmapped),
+      .ev_not_acc    (ev_not_acc),
+      .ev_oversize   (ev_oversize),
+      .ev_flagged    (ev_flagged),
+      .ev_acc_held   (ev_acc_held),
+
+      .st_enabled(st_enabled),
+      .st_visit  (st_visit),
+
       .st_row_busy    (st_row_busy),
       .grp_event      (grp_event),
       .grp_seq        (grp_seq),
       .grp_bin        (grp_bin),
       .grp_mapped     (grp_mapped),
       .grp_valid      (grp_valid),
-      .grp_accumulated(grp_accumulated),
-      .vis_event      (vis_event),
-      .vis_bin        (vis_bin),
-      .vis_groups     (vis_groups),
-      .vis_read_err   (vis_read_err)
+      .grp_accumulated(grp_accumulated)
+  );
+
+  pk_cmap_slot u_slot (
+      .clk           (clk),
+      .rst_n         (rst_sync_n),
+      .end_valid     (end_valid),
+      .end_acc       (end_acc),
+      .end_ready     (end_ready),
+      .end_cnt_valid (end_cnt_valid),
+      .end_cnt       (end_cnt),
+      .end_buf_valid (end_buf_valid),
+      .end_buf       (end_buf),
+      .end_bin       (end_bin),
+      .end_groups    (end_groups),
+      .end_k         (end_k),
+      .end_cells     (end_cells),
+      .end_base      (end_base),
+      .vis_clear     (vis_clear),
+      .buf_full      (buf_full),
+      .buf_err       (buf_err),
+      .buf_need      (buf_need),
+      .buf_wr        (buf_wr),
+      .buf_eng       (buf_eng),
+      .buf_cnt       (buf_cnt),
+      .alloc_any     (alloc_any),
+      .alloc_idx     (alloc_idx),
+      .cell_acc_busy (cell_acc_busy),
+      .slot_valid    (slot_valid),
+      .slot_buf_valid(slot_buf_valid),
+      .slot_buf      (slot_buf),
+      .slot_bin      (slot_bin),
+      .slot_head     (slot_head),
+      .slot_alloc    (slot_alloc),
+      .slot_alloc_bin(slot_alloc_bin),
+      .upd_start     (upd_start),
+      .upd_cells     (upd_cells),
+      .upd_groups    (upd_groups),
+      .upd_k         (upd_k),
+      .upd_count     (upd_count),
+      .upd_done      (upd_done),
+      .own_upd_run   (own_upd_run),
+      .own_upd_buf   (own_upd_buf),
+      .own_upd_acc   (own_upd_acc),
+      .upd_bin       (upd_bin),
+      .upd_enters    (upd_enters),
+      .upd_newcnt    (upd_newcnt),
+      .wr_cmd_valid  (wr_cmd_valid),
+      .wr_cmd_ready  (wr_cmd_ready),
+      .wr_cmd_addr   (wr_cmd_addr),
+      .wr_cmd_beats  (wr_cmd_beats),
+      .wr_cmd_bin    (wr_cmd_bin),
+      .wr_done       (wr_done),
+      .wr_done_err   (wr_done_err),
+      .wq_have       (wq_have),
+      .wq_bin        (wq_bin),
+      .wf_have       (wf_have),
+      .own_wout_buf  (own_wout_buf),
+      .wf_bin        (wf_bin),
+      .wr_kill       (wr_kill),
+      .st_upd_busy   (st_upd_busy),
+      .vis_event     (vis_event),
+      .vis_bin       (vis_bin),
+      .vis_groups    (vis_groups),
+      .vis_read_err  (vis_read_err)
   );
 
   pk_cmap_cnt u_cnt (
@@ -427,11 +544,11 @@ module pk_cmap (
       .cnt_rd_ready  (cnt_rd_ready),
       .cnt_rd_bin    (cnt_rd_bin),
       .cnt_rd_count  (cnt_rd_count),
-      .cnt_set_en    (cnt_set_en),
-      .cnt_set_bin   (cnt_set_bin),
-      .cnt_set_count (cnt_set_count),
-      .cnt_kill_en   (cnt_kill_en),
-      .cnt_kill_bin  (cnt_kill_bin)
+      .cnt_set_en    (upd_enters),
+      .cnt_set_bin   (upd_bin),
+      .cnt_set_count (upd_newcnt),
+      .cnt_kill_en   (wr_kill),
+      .cnt_kill_bin  (wf_bin)
   );
 
   pk_cmap_upd u_upd (

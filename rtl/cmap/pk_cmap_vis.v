@@ -35,7 +35,6 @@ module pk_cmap_vis (
     dec_acc_sel,
     dec_rs,
     dec_offset,
-    cell_acc_busy,
     cnt_clear,
     cnt_look_bin,
     cnt_look_valid,
@@ -43,11 +42,6 @@ module pk_cmap_vis (
     cnt_rd_ready,
     cnt_rd_bin,
     cnt_rd_count,
-    cnt_set_en,
-    cnt_set_bin,
-    cnt_set_count,
-    cnt_kill_en,
-    cnt_kill_bin,
     axi_axcache,
     axi_axprot,
     rd_cmd_valid,
@@ -57,27 +51,51 @@ module pk_cmap_vis (
     rd_cmd_bin,
     rd_done,
     rd_done_err,
-    wr_cmd_valid,
-    wr_cmd_ready,
-    wr_cmd_addr,
-    wr_cmd_beats,
-    wr_cmd_bin,
     wr_done,
-    wr_done_err,
     own_fill_buf,
     own_upd_run,
     own_upd_buf,
-    own_upd_acc,
     own_wout_buf,
     zero_en,
     zero_buf,
     zero_addr,
-    upd_start,
-    upd_cells,
-    upd_groups,
-    upd_k,
-    upd_count,
     upd_done,
+    upd_enters,
+    upd_bin,
+    upd_newcnt,
+    slot_valid,
+    slot_buf_valid,
+    slot_buf,
+    slot_bin,
+    slot_head,
+    slot_alloc,
+    slot_alloc_bin,
+    wq_have,
+    wq_bin,
+    wf_have,
+    wf_bin,
+    wr_kill,
+    end_valid,
+    end_acc,
+    end_ready,
+    end_cnt_valid,
+    end_cnt,
+    end_buf_valid,
+    end_buf,
+    end_bin,
+    end_groups,
+    end_k,
+    end_cells,
+    end_base,
+    vis_clear,
+    buf_full,
+    buf_err,
+    buf_need,
+    buf_wr,
+    buf_eng,
+    buf_cnt,
+    alloc_any,
+    alloc_idx,
     ev_group,
     ev_mapped,
     ev_unmapped,
@@ -85,21 +103,15 @@ module pk_cmap_vis (
     ev_oversize,
     ev_flagged,
     ev_acc_held,
-    ev_visit,
     st_enabled,
     st_visit,
-    st_upd_busy,
     st_row_busy,
     grp_event,
     grp_seq,
     grp_bin,
     grp_mapped,
     grp_valid,
-    grp_accumulated,
-    vis_event,
-    vis_bin,
-    vis_groups,
-    vis_read_err
+    grp_accumulated
 );
 
   `include "pk_cmap_link.vh"
@@ -122,7 +134,6 @@ module pk_cmap_vis (
   localparam EV_DELAY = PK_CMAP_LAT - 1;  // group events reach the counters at t + 6
 
   localparam [GROUPS_W-1:0] VISIT_MAX = CMAP_VISIT_MAX;
-  localparam [COUNT_W-1:0] COUNT_MAX = CMAP_COUNT_MAX;
   localparam [TAP_CELLS_W-1:0] CELLS_MAX = CMAP_CELLS_MAX;
   localparam [BIN_W-1:0] STEP_RESET = 1;
 
@@ -171,7 +182,6 @@ module pk_cmap_vis (
   output wire dec_acc_sel;
   output wire [CMAP_RS_W-1:0] dec_rs;
   output wire [CMAP_OFFSET_W-1:0] dec_offset;
-  input wire [1:0] cell_acc_busy;
   output wire cnt_clear;
   output wire [BIN_W-1:0] cnt_look_bin;
   input wire cnt_look_valid;
@@ -179,11 +189,6 @@ module pk_cmap_vis (
   input wire cnt_rd_ready;
   output wire [BIN_W-1:0] cnt_rd_bin;
   input wire [COUNT_W-1:0] cnt_rd_count;
-  output wire cnt_set_en;
-  output wire [BIN_W-1:0] cnt_set_bin;
-  output wire [COUNT_W-1:0] cnt_set_count;
-  output wire cnt_kill_en;
-  output wire [BIN_W-1:0] cnt_kill_bin;
   output wire [CMAP_AXI_CACHE_W-1:0] axi_axcache;
   output wire [CMAP_AXI_PROT_W-1:0] axi_axprot;
   output wire rd_cmd_valid;
@@ -193,27 +198,51 @@ module pk_cmap_vis (
   output wire [BIN_W-1:0] rd_cmd_bin;
   input wire rd_done;
   input wire rd_done_err;
-  output wire wr_cmd_valid;
-  input wire wr_cmd_ready;
-  output wire [AW-1:0] wr_cmd_addr;
-  output wire [CMAP_BEATS_W-1:0] wr_cmd_beats;
-  output wire [BIN_W-1:0] wr_cmd_bin;
   input wire wr_done;
-  input wire wr_done_err;
   output wire [BUF_W-1:0] own_fill_buf;
-  output wire own_upd_run;
-  output wire [BUF_W-1:0] own_upd_buf;
-  output wire own_upd_acc;
-  output wire [BUF_W-1:0] own_wout_buf;
+  input wire own_upd_run;
+  input wire [BUF_W-1:0] own_upd_buf;
+  input wire [BUF_W-1:0] own_wout_buf;
   output wire zero_en;
   output wire [BUF_W-1:0] zero_buf;
   output wire [CMAP_BEAT_W-1:0] zero_addr;
-  output wire upd_start;
-  output wire [CELLS_W-1:0] upd_cells;
-  output wire [GROUPS_W-1:0] upd_groups;
-  output wire [CMAP_K_W-1:0] upd_k;
-  output wire [COUNT_W-1:0] upd_count;
   input wire upd_done;
+  input wire upd_enters;
+  input wire [BIN_W-1:0] upd_bin;
+  input wire [COUNT_W-1:0] upd_newcnt;
+  input wire [1:0] slot_valid;
+  input wire [1:0] slot_buf_valid;
+  input wire [2*BUF_W-1:0] slot_buf;
+  input wire [2*BIN_W-1:0] slot_bin;
+  input wire slot_head;
+  input wire slot_alloc;
+  input wire [BIN_W-1:0] slot_alloc_bin;
+  input wire wq_have;
+  input wire [BIN_W-1:0] wq_bin;
+  input wire wf_have;
+  input wire [BIN_W-1:0] wf_bin;
+  input wire wr_kill;
+  output wire end_valid;
+  output wire end_acc;
+  output wire end_ready;
+  output wire end_cnt_valid;
+  output wire [COUNT_W-1:0] end_cnt;
+  output wire end_buf_valid;
+  output wire [BUF_W-1:0] end_buf;
+  output wire [BIN_W-1:0] end_bin;
+  output wire [GROUPS_W-1:0] end_groups;
+  output wire [CMAP_K_W-1:0] end_k;
+  output wire [CELLS_W-1:0] end_cells;
+  output wire [BASE_W-1:0] end_base;
+  output wire vis_clear;
+  output wire [NS-1:0] buf_full;
+  output wire [NS-1:0] buf_err;
+  output wire [NS-1:0] buf_need;
+  output wire [NS-1:0] buf_wr;
+  output wire [NS-1:0] buf_eng;
+  output wire [NS*COUNT_W-1:0] buf_cnt;
+  output reg alloc_any;
+  output reg [BUF_W-1:0] alloc_idx;
   output wire ev_group;
   output wire ev_mapped;
   output wire ev_unmapped;
@@ -221,10 +250,8 @@ module pk_cmap_vis (
   output wire ev_oversize;
   output wire ev_flagged;
   output wire ev_acc_held;
-  output wire ev_visit;
   output wire st_enabled;
   output wire st_visit;
-  output wire st_upd_busy;
   output wire st_row_busy;
   output reg grp_event;
   output reg [PK_CMAP_SEQ_W-1:0] grp_seq;
@@ -232,10 +259,6 @@ module pk_cmap_vis (
   output reg grp_mapped;
   output reg grp_valid;
   output reg grp_accumulated;
-  output reg vis_event;
-  output reg [BIN_W-1:0] vis_bin;
-  output reg [GROUPS_W-1:0] vis_groups;
-  output reg vis_read_err;
 
   integer i;
 
@@ -360,45 +383,19 @@ module pk_cmap_vis (
   reg [BIN_W-1:0] eng_bin_q;
   reg [COUNT_W-1:0] eng_cnt_q;
 
-  // Ended visits waiting for or in their update, one per accumulator
-  reg [1:0] slot_v_q;
-  reg [1:0] slot_buf_v_q;  // the slot holds its row buffer
-  reg [1:0] slot_stale_q;
-  reg [1:0] slot_cnt_v_q;
-  reg [BUF_W-1:0] slot_buf_q[0:1];
-  reg [BIN_W-1:0] slot_bin_q[0:1];
-  reg [GROUPS_W-1:0] slot_g_q[0:1];
-  reg [CMAP_K_W-1:0] slot_k_q[0:1];
-  reg [COUNT_W-1:0] slot_cnt_q[0:1];
-  reg [CELLS_W-1:0] slot_cells_q[0:1];
-  reg [BASE_W-1:0] slot_base_q[0:1];
-  reg slot_head_q;
-
-  // Update in progress and row writes
-  reg upd_run_q;
-  reg upd_acc_q;
-  reg [BUF_W-1:0] upd_buf_q;
-  reg [BIN_W-1:0] upd_bin_q;
-  reg [AW-1:0] upd_addr_q;
-  reg [CMAP_BEATS_W-1:0] upd_beats_q;
-  reg [COUNT_W-1:0] upd_newcnt_q;
-  reg upd_stale_q;
-
-  reg wq_have_q;
-  reg [BUF_W-1:0] wq_buf_q;
-  reg [BIN_W-1:0] wq_bin_q;
-  reg [AW-1:0] wq_addr_q;
-  reg [CMAP_BEATS_W-1:0] wq_beats_q;
-  reg wq_stale_q;
-
-  reg wf_have_q;
-  reg [BUF_W-1:0] wf_buf_q;
-  reg [BIN_W-1:0] wf_bin_q;
-  reg wf_stale_q;
-
   // ===========================================================================
   // Buffer roles
   // ===========================================================================
+  wire [BUF_W-1:0] slot_buf_0 = slot_buf[0+:BUF_W];
+  wire [BUF_W-1:0] slot_buf_1 = slot_buf[BUF_W+:BUF_W];
+  wire [BIN_W-1:0] slot_bin_0 = slot_bin[0+:BIN_W];
+  wire [BIN_W-1:0] slot_bin_1 = slot_bin[BIN_W+:BIN_W];
+  wire [1:0] slot_wait = slot_valid & ~slot_buf_valid;
+  wire [BUF_W-1:0] head_buf = slot_head ? slot_buf_1 : slot_buf_0;
+  wire [BUF_W-1:0] tail_buf = slot_head ? slot_buf_0 : slot_buf_1;
+  wire head_holds = slot_valid[slot_head] && slot_buf_valid[slot_head];
+  wire tail_holds = slot_valid[!slot_head] && slot_buf_valid[!slot_head];
+
   reg [NS-1:0] cur_link;
   reg [NS-1:0] slot_ref;
   reg [NS-1:0] eng_own;
@@ -413,8 +410,8 @@ module pk_cmap_vis (
     buf_free_clean = {NS{1'b0}};
     for (i = 0; i < NB; i = i + 1) begin
       cur_link[i] = cur_have_q && (cur_idx_q == i[BUF_W-1:0]);
-      slot_ref[i] = (slot_v_q[0] && slot_buf_v_q[0] && (slot_buf_q[0] == i[BUF_W-1:0])) ||
-          (slot_v_q[1] && slot_buf_v_q[1] && (slot_buf_q[1] == i[BUF_W-1:0]));
+      slot_ref[i] = (slot_valid[0] && slot_buf_valid[0] && (slot_buf_0 == i[BUF_W-1:0])) ||
+          (slot_valid[1] && slot_buf_valid[1] && (slot_buf_1 == i[BUF_W-1:0]));
       eng_own[i] = (eng_state_q != ENG_IDLE) && (eng_buf_q == i[BUF_W-1:0]);
       buf_free[i] = !cur_link[i] && !slot_ref[i] && !buf_wr_q[i] && !buf_need_q[i] && !eng_own[i];
       buf_free_clean[i] = buf_free[i] && !buf_tagv_q[i];
@@ -422,8 +419,6 @@ module pk_cmap_vis (
   end
 
   // Free buffer to allocate, one without a useful row first
-  reg alloc_any;
-  reg [BUF_W-1:0] alloc_idx;
 
   always @(*) begin
     alloc_any = |buf_free;
@@ -456,15 +451,9 @@ module pk_cmap_vis (
   // after the group in this cycle has taken its decisions.
   wire clear_apply = csr_clear || geo_change;
 
-  // An ended visit without a buffer takes the next free one before any
-  // other request, because its accumulator stays held until its update.
-  wire [1:0] slot_wait = slot_v_q & ~slot_buf_v_q;
-  wire slot_alloc_idx = slot_wait[slot_head_q] ? slot_head_q : !slot_head_q;
-  wire slot_alloc = (|slot_wait) && alloc_any && !clear_apply;
-
   // A waiting slot makes its bin pending
-  wire eng_slot_pend = (slot_wait[0] && (slot_bin_q[0] == eng_bin_q)) ||
-      (slot_wait[1] && (slot_bin_q[1] == eng_bin_q));
+  wire eng_slot_pend = (slot_wait[0] && (slot_bin_0 == eng_bin_q)) ||
+      (slot_wait[1] && (slot_bin_1 == eng_bin_q));
 
   // A row is not read while an update or a write of it is outstanding. The
   // engine's own buffer is left out, since a visit that ended before its
@@ -480,25 +469,25 @@ module pk_cmap_vis (
   end
 
   wire eng_pending = (|pend_hit) || eng_slot_pend ||
-      (upd_run_q && (upd_buf_q != eng_buf_q) && (upd_bin_q == eng_bin_q)) ||
-      (wq_have_q && (wq_bin_q == eng_bin_q)) || (wf_have_q && (wf_bin_q == eng_bin_q));
+      (own_upd_run && (own_upd_buf != eng_buf_q) && (upd_bin == eng_bin_q)) ||
+      (wq_have && (wq_bin == eng_bin_q)) || (wf_have && (wf_bin == eng_bin_q));
 
   // The open visit ends or is dropped
   reg vis_drop_now;
   reg vis_end_now;
-  reg [CMAP_K_W-1:0] end_k;
+  reg [CMAP_K_W-1:0] visit_end_k;
   reg end_by_enable;
 
   always @(*) begin
     vis_drop_now  = 1'b0;
     vis_end_now   = 1'b0;
-    end_k         = csr_k;
+    visit_end_k   = csr_k;
     end_by_enable = 1'b0;
     if (vis_open_q) begin
       if (cut || geo_change) begin
         vis_drop_now = 1'b1;
       end else if (first_beat) begin
-        end_k = s1_k_q;
+        visit_end_k = s1_k_q;
         if (!accept || over || (s1_bin_q != vis_bin_q) || (vis_groups_q == VISIT_MAX)) begin
           vis_end_now   = 1'b1;
           end_by_enable = !accept;
@@ -562,8 +551,8 @@ module pk_cmap_vis (
 
   wire match_ready = match_any && buf_full_q[match_idx] && !buf_err_q[match_idx] &&
       !ref_now[match_idx];
-  wire new_slot_pend = (slot_wait[0] && (slot_bin_q[0] == s1_bin_q)) ||
-      (slot_wait[1] && (slot_bin_q[1] == s1_bin_q));
+  wire new_slot_pend = (slot_wait[0] && (slot_bin_0 == s1_bin_q)) ||
+      (slot_wait[1] && (slot_bin_1 == s1_bin_q));
   wire new_pend = !geo_change &&
       (new_slot_pend || (hand_over && !cur_have_q && (vis_bin_q == s1_bin_q)));
   wire new_zero = !match_any && !new_pend && (geo_change || !cnt_look_valid);
@@ -576,7 +565,7 @@ module pk_cmap_vis (
   wire [COUNT_W-1:0] g_cnt = start_now ? new_cnt : vis_count;
   wire g_valid = g_mapped && (g_cnt >= s1_learn_q);
   wire g_acc_sel = start_now ? acc_next_q : vis_acc_q;
-  wire g_held = slot_v_q[g_acc_sel];
+  wire g_held = slot_valid[g_acc_sel];
   wire g_acc = !flagged && !g_held;
   wire g_acc_first = start_now || (vis_g_q == {GROUPS_W{1'b0}});
   wire [BUF_W-1:0] g_buf = start_now ? (match_any ? match_idx : alloc_idx) : cur_idx_q;
@@ -626,8 +615,8 @@ module pk_cmap_vis (
 
   wire cur_seek = vis_open_q && !vis_closes && !cur_have_q && !vis_drop_q && !clear_apply;
   wire cur_link_now = cur_seek && cur_match_any;
-  wire cur_slot_pend = (slot_wait[0] && (slot_bin_q[0] == vis_bin_q)) ||
-      (slot_wait[1] && (slot_bin_q[1] == vis_bin_q));
+  wire cur_slot_pend = (slot_wait[0] && (slot_bin_0 == vis_bin_q)) ||
+      (slot_wait[1] && (slot_bin_1 == vis_bin_q));
   wire cur_alloc = cur_seek && !cur_match_any && !cur_slot_pend && alloc_any && !slot_alloc;
   wire vis_takes = vis_open_q && !vis_closes && !vis_complete_q && cur_ready;
 
@@ -734,8 +723,8 @@ module pk_cmap_vis (
   wire [BIN_W-1:0] bin_mask = ~({BIN_W{1'b1}} << geo_ab_q);
   wire [BIN_W-1:0] pf_bin = (vis_bin_q + step_q) & bin_mask;
 
-  wire pf_slot_pend = (slot_wait[0] && (slot_bin_q[0] == pf_bin)) ||
-      (slot_wait[1] && (slot_bin_q[1] == pf_bin));
+  wire pf_slot_pend = (slot_wait[0] && (slot_bin_0 == pf_bin)) ||
+      (slot_wait[1] && (slot_bin_1 == pf_bin));
   reg pf_hit;
 
   always @(*) begin
@@ -781,12 +770,11 @@ module pk_cmap_vis (
         eng_pick = i[BUF_W-1:0];
       end
     end
-    if (slot_v_q[!slot_head_q] && slot_buf_v_q[!slot_head_q] &&
-        buf_need_q[slot_buf_q[!slot_head_q]]) begin
-      eng_pick = slot_buf_q[!slot_head_q];
+    if (tail_holds && buf_need_q[tail_buf]) begin
+      eng_pick = tail_buf;
     end
-    if (slot_v_q[slot_head_q] && slot_buf_v_q[slot_head_q] && buf_need_q[slot_buf_q[slot_head_q]]) begin
-      eng_pick = slot_buf_q[slot_head_q];
+    if (head_holds && buf_need_q[head_buf]) begin
+      eng_pick = head_buf;
     end
     if (cur_have_q && buf_need_q[cur_idx_q]) begin
       eng_pick = cur_idx_q;
@@ -866,215 +854,33 @@ module pk_cmap_vis (
   wire [CELLS_W-1:0] last_cell = geo_cells_q - 1'b1;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign zero_en   = eng_zero;
-  assign zero_buf  = eng_buf_q;
+  assign zero_en = eng_zero;
+  assign zero_buf = eng_buf_q;
   assign zero_addr = last_cell[CELLS_W-2:2];
 
   // ===========================================================================
-  // Update start, row writes
+  // Visit hand-off and buffer state to the slots
   // ===========================================================================
-  wire head = slot_head_q;
-  wire [BUF_W-1:0] head_buf = slot_buf_q[head];
-  wire head_row_done = slot_buf_v_q[head] && (buf_full_q[head_buf] || buf_err_q[head_buf]) &&
-      !buf_need_q[head_buf] &&
-      !eng_own[head_buf];
-  wire head_ready = slot_v_q[head] && head_row_done && !buf_wr_q[head_buf];
-  wire upd_go = head_ready && !upd_run_q && !upd_done && !wq_have_q && !cell_acc_busy[head];
+  assign end_valid = hand_over;
+  assign end_acc = vis_acc_q;
+  assign end_ready = vis_ready || (cur_have_q && cur_err && !slot_ref[cur_idx_q]);
+  assign end_cnt_valid = vis_ready;
+  assign end_cnt = vis_count;
+  assign end_buf_valid = cur_have_q;
+  assign end_buf = cur_idx_q;
+  assign end_bin = vis_bin_q;
+  assign end_groups = vis_g_q;
+  assign end_k = visit_end_k;
+  assign end_cells = geo_cells_q;
+  assign end_base = geo_base_q;
+  assign vis_clear = clear_apply;
 
-  wire head_err = buf_err_q[head_buf];
-  wire [COUNT_W-1:0] head_cnt = head_err ? {COUNT_W{1'b0}} :
-      slot_cnt_v_q[head] ? slot_cnt_q[head] : buf_cnt_q[head_buf];
-  wire [COUNT_W-1:0] head_newcnt = (head_cnt == COUNT_MAX) ? COUNT_MAX : head_cnt + 1'b1;
-  wire [CELLS_W-1:0] head_cells = slot_cells_q[head];
-  // Only the word bits are kept.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [CELLS_W:0] head_cells_up = {1'b0, head_cells} + {{(CELLS_W - 1) {1'b0}}, 2'd3};
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [CMAP_BEATS_W-1:0] head_beats = head_cells_up[CMAP_BEATS_W+1:2];
-  wire [AW-1:0] head_addr = {slot_base_q[head], {(AW - BASE_W) {1'b0}}} +
-      {{(AW - BIN_W - 11) {1'b0}}, slot_bin_q[head], 11'd0};
-
-  assign upd_start  = upd_go;
-  assign upd_cells  = head_cells;
-  assign upd_groups = slot_g_q[head];
-  assign upd_k      = slot_k_q[head];
-  assign upd_count  = head_cnt;
-  assign ev_visit   = upd_go;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      upd_run_q    <= 1'b0;
-      upd_acc_q    <= 1'b0;
-      upd_buf_q    <= {BUF_W{1'b0}};
-      upd_bin_q    <= {BIN_W{1'b0}};
-      upd_addr_q   <= {AW{1'b0}};
-      upd_beats_q  <= {CMAP_BEATS_W{1'b0}};
-      upd_newcnt_q <= {COUNT_W{1'b0}};
-      upd_stale_q  <= 1'b0;
-    end else if (upd_go) begin
-      upd_run_q    <= 1'b1;
-      upd_acc_q    <= head;
-      upd_buf_q    <= head_buf;
-      upd_bin_q    <= slot_bin_q[head];
-      upd_addr_q   <= head_addr;
-      upd_beats_q  <= head_beats;
-      upd_newcnt_q <= head_newcnt;
-      upd_stale_q  <= slot_stale_q[head] || clear_apply;
-    end else begin
-      if (upd_done) begin
-        upd_run_q <= 1'b0;
-      end
-      if (clear_apply) begin
-        upd_stale_q <= 1'b1;
-      end
-    end
-  end
-
-  assign own_upd_run = upd_run_q;
-  assign own_upd_buf = upd_buf_q;
-  assign own_upd_acc = upd_acc_q;
-
-  wire upd_enters = upd_done && !upd_stale_q && !clear_apply;
-
-  assign cnt_set_en    = upd_enters;
-  assign cnt_set_bin   = upd_bin_q;
-  assign cnt_set_count = upd_newcnt_q;
-
-  wire wq_take = wq_have_q && wr_cmd_ready;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wq_have_q  <= 1'b0;
-      wq_buf_q   <= {BUF_W{1'b0}};
-      wq_bin_q   <= {BIN_W{1'b0}};
-      wq_addr_q  <= {AW{1'b0}};
-      wq_beats_q <= {CMAP_BEATS_W{1'b0}};
-      wq_stale_q <= 1'b0;
-      wf_have_q  <= 1'b0;
-      wf_buf_q   <= {BUF_W{1'b0}};
-      wf_bin_q   <= {BIN_W{1'b0}};
-      wf_stale_q <= 1'b0;
-    end else begin
-      if (upd_done) begin
-        wq_have_q  <= 1'b1;
-        wq_buf_q   <= upd_buf_q;
-        wq_bin_q   <= upd_bin_q;
-        wq_addr_q  <= upd_addr_q;
-        wq_beats_q <= upd_beats_q;
-        wq_stale_q <= upd_stale_q || clear_apply;
-      end else if (wq_take) begin
-        wq_have_q <= 1'b0;
-      end else if (clear_apply) begin
-        wq_stale_q <= 1'b1;
-      end
-
-      if (wq_take) begin
-        wf_have_q  <= 1'b1;
-        wf_buf_q   <= wq_buf_q;
-        wf_bin_q   <= wq_bin_q;
-        wf_stale_q <= wq_stale_q || clear_apply;
-      end else if (wr_done) begin
-        wf_have_q <= 1'b0;
-      end else if (clear_apply) begin
-        wf_stale_q <= 1'b1;
-      end
-    end
-  end
-
-  assign wr_cmd_valid = wq_have_q;
-  assign wr_cmd_addr  = wq_addr_q;
-  assign wr_cmd_beats = wq_beats_q;
-  assign wr_cmd_bin   = wq_bin_q;
-  assign own_wout_buf = wf_buf_q;
-
-  // A write error on a row written since the last clear zeroes its count
-  wire wr_kill = wr_done && wr_done_err && !wf_stale_q && !clear_apply;
-
-  assign cnt_kill_en  = wr_kill;
-  assign cnt_kill_bin = wf_bin_q;
-
-  // ===========================================================================
-  // Slots
-  // ===========================================================================
-  // A slot carries an ended visit to its update. At a clear, a slot whose
-  // row is complete still runs, and writes its row without a count, while a
-  // slot still waiting for its row is dropped.
-  wire new_slot = hand_over;
-  wire new_slot_ready = vis_ready || (cur_have_q && cur_err && !slot_ref[cur_idx_q]);
-  reg [1:0] slot_v_nx;
-  reg slot_head_nx;
-  reg [1:0] slot_row_done;
-
-  always @(*) begin
-    for (i = 0; i < 2; i = i + 1) begin
-      slot_row_done[i] = slot_buf_v_q[i] && (buf_full_q[slot_buf_q[i]] || buf_err_q[slot_buf_q[i]]) &&
-          !buf_need_q[slot_buf_q[i]] && !eng_own[slot_buf_q[i]];
-    end
-
-    slot_v_nx = slot_v_q;
-    if (upd_done) begin
-      slot_v_nx[upd_acc_q] = 1'b0;
-    end
-    if (clear_apply) begin
-      for (i = 0; i < 2; i = i + 1) begin
-        if (slot_v_q[i] && !slot_row_done[i] && !(upd_run_q && (upd_acc_q == i[0]))) begin
-          slot_v_nx[i] = 1'b0;
-        end
-      end
-    end
-    if (new_slot && !(clear_apply && !new_slot_ready)) begin
-      slot_v_nx[vis_acc_q] = 1'b1;
-    end
-
-    slot_head_nx = slot_head_q;
-    if (new_slot && !slot_v_nx[!vis_acc_q]) begin
-      slot_head_nx = vis_acc_q;
-    end
-    if (!slot_v_nx[slot_head_nx]) begin
-      slot_head_nx = !slot_head_nx;
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      slot_v_q     <= 2'b00;
-      slot_head_q  <= 1'b0;
-      slot_stale_q <= 2'b00;
-      slot_cnt_v_q <= 2'b00;
-      slot_buf_v_q <= 2'b00;
-      for (i = 0; i < 2; i = i + 1) begin
-        slot_buf_q[i]   <= {BUF_W{1'b0}};
-        slot_bin_q[i]   <= {BIN_W{1'b0}};
-        slot_g_q[i]     <= {GROUPS_W{1'b0}};
-        slot_k_q[i]     <= {CMAP_K_W{1'b0}};
-        slot_cnt_q[i]   <= {COUNT_W{1'b0}};
-        slot_cells_q[i] <= {CELLS_W{1'b0}};
-        slot_base_q[i]  <= {BASE_W{1'b0}};
-      end
-    end else begin
-      slot_v_q    <= slot_v_nx;
-      slot_head_q <= slot_head_nx;
-      if (clear_apply) begin
-        slot_stale_q <= 2'b11;
-      end
-      if (new_slot) begin
-        slot_stale_q[vis_acc_q] <= clear_apply;
-        slot_cnt_v_q[vis_acc_q] <= vis_ready;
-        slot_buf_v_q[vis_acc_q] <= cur_have_q;
-        slot_buf_q[vis_acc_q]   <= cur_idx_q;
-        slot_bin_q[vis_acc_q]   <= vis_bin_q;
-        slot_g_q[vis_acc_q]     <= vis_g_q;
-        slot_k_q[vis_acc_q]     <= end_k;
-        slot_cnt_q[vis_acc_q]   <= vis_count;
-        slot_cells_q[vis_acc_q] <= geo_cells_q;
-        slot_base_q[vis_acc_q]  <= geo_base_q;
-      end
-      if (slot_alloc) begin
-        slot_buf_v_q[slot_alloc_idx] <= 1'b1;
-        slot_buf_q[slot_alloc_idx]   <= alloc_idx;
-      end
-    end
-  end
+  assign buf_full = buf_full_q;
+  assign buf_err = buf_err_q;
+  assign buf_need = buf_need_q;
+  assign buf_wr = buf_wr_q;
+  assign buf_eng = eng_own;
+  assign buf_cnt = {buf_cnt_q[3], buf_cnt_q[2], buf_cnt_q[1], buf_cnt_q[0]};
 
   // ===========================================================================
   // Buffer table
@@ -1121,18 +927,18 @@ module pk_cmap_vis (
 
       // Update and write back
       if (upd_done) begin
-        buf_wr_q[upd_buf_q] <= 1'b1;
+        buf_wr_q[own_upd_buf] <= 1'b1;
         if (upd_enters) begin
-          buf_full_q[upd_buf_q] <= 1'b1;
-          buf_err_q[upd_buf_q]  <= 1'b0;
-          buf_cnt_q[upd_buf_q]  <= upd_newcnt_q;
+          buf_full_q[own_upd_buf] <= 1'b1;
+          buf_err_q[own_upd_buf]  <= 1'b0;
+          buf_cnt_q[own_upd_buf]  <= upd_newcnt;
         end
       end
       if (wr_done) begin
-        buf_wr_q[wf_buf_q] <= 1'b0;
+        buf_wr_q[own_wout_buf] <= 1'b0;
       end
-      if (wr_kill && buf_tagv_q[wf_buf_q] && (buf_tag_q[wf_buf_q] == wf_bin_q)) begin
-        buf_cnt_q[wf_buf_q] <= {COUNT_W{1'b0}};
+      if (wr_kill && buf_tagv_q[own_wout_buf] && (buf_tag_q[own_wout_buf] == wf_bin)) begin
+        buf_cnt_q[own_wout_buf] <= {COUNT_W{1'b0}};
       end
 
       // Clear: no row is kept and no request stands
@@ -1143,7 +949,7 @@ module pk_cmap_vis (
 
       // Allocation, after the clear so that a geometry change keeps it
       if (slot_alloc || new_alloc || cur_alloc || pf_alloc) begin
-        buf_tag_q[alloc_idx] <= slot_alloc ? slot_bin_q[slot_alloc_idx] :
+        buf_tag_q[alloc_idx] <= slot_alloc ? slot_alloc_bin :
             new_alloc ? s1_bin_q : cur_alloc ? vis_bin_q : pf_bin;
         buf_tagv_q[alloc_idx] <= 1'b1;
         buf_full_q[alloc_idx] <= 1'b0;
@@ -1190,8 +996,7 @@ module pk_cmap_vis (
 
   assign st_enabled = enabled_q;
   assign st_visit = vis_open_q;
-  assign st_upd_busy = upd_run_q || (|slot_v_q);
-  assign st_row_busy = (eng_state_q != ENG_IDLE) || wq_have_q || wf_have_q;
+  assign st_row_busy = (eng_state_q != ENG_IDLE) || wq_have || wf_have;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -1201,10 +1006,6 @@ module pk_cmap_vis (
       grp_mapped      <= 1'b0;
       grp_valid       <= 1'b0;
       grp_accumulated <= 1'b0;
-      vis_event       <= 1'b0;
-      vis_bin         <= {BIN_W{1'b0}};
-      vis_groups      <= {GROUPS_W{1'b0}};
-      vis_read_err    <= 1'b0;
     end else begin
       grp_event <= accept;
       if (accept) begin
@@ -1213,12 +1014,6 @@ module pk_cmap_vis (
         grp_mapped      <= ev_mapped_now;
         grp_valid       <= ev_mapped_now && g_valid;
         grp_accumulated <= ev_acc_now;
-      end
-      vis_event <= upd_go;
-      if (upd_go) begin
-        vis_bin      <= slot_bin_q[head];
-        vis_groups   <= slot_g_q[head];
-        vis_read_err <= head_err;
       end
     end
   end

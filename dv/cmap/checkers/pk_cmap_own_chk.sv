@@ -114,7 +114,7 @@ bind pk_cmap pk_cmap_own_chk u_pk_cmap_own_chk (
     .own_upd_run   (own_upd_run),
     .own_upd_buf   (own_upd_buf),
     .own_upd_acc   (own_upd_acc),
-    .wout_active   (u_vis.wf_have_q),
+    .wout_active   (wf_have),
     .own_wout_buf  (own_wout_buf),
     .upd_row_en    (upd_row_en),
     .upd_acc_rd_en (upd_acc_rd_en),
