@@ -391,6 +391,8 @@ module pk_cmap_vis (
   wire [BIN_W-1:0] slot_bin_0 = slot_bin[0+:BIN_W];
   wire [BIN_W-1:0] slot_bin_1 = slot_bin[BIN_W+:BIN_W];
   wire [1:0] slot_wait = slot_valid & ~slot_buf_valid;
+
+  // Slot buffers, the older first
   wire [BUF_W-1:0] head_buf = slot_head ? slot_buf_1 : slot_buf_0;
   wire [BUF_W-1:0] tail_buf = slot_head ? slot_buf_0 : slot_buf_1;
   wire head_holds = slot_valid[slot_head] && slot_buf_valid[slot_head];
@@ -419,7 +421,6 @@ module pk_cmap_vis (
   end
 
   // Free buffer to allocate, one without a useful row first
-
   always @(*) begin
     alloc_any = |buf_free;
     alloc_idx = {BUF_W{1'b0}};
@@ -434,7 +435,6 @@ module pk_cmap_vis (
       end
     end
   end
-
 
   // ===========================================================================
   // Decisions at the first cell
