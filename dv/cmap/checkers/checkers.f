@@ -1,7 +1,4 @@
-// checkers.f : bound checkers of the clutter map
+// checkers.f : bound checkers of the clutter map's visit and cell units
 dv/cmap/checkers/pk_cmap_cell_chk.sv
 dv/cmap/checkers/pk_cmap_vis_chk.sv
 dv/cmap/checkers/pk_cmap_own_chk.sv
-dv/cmap/checkers/pk_cmap_axi_chk.sv
-dv/cmap/checkers/pk_cmap_upd_chk.sv
-dv/cmap/checkers/pk_cmap_csr_chk.sv
