@@ -549,15 +549,18 @@ module pk_cmap_vis (
   assign cnt_look_bin = s1_bin_q;
   assign cnt_clear = clear_apply;
 
-  wire match_ready = match_any && buf_full_q[match_idx] && !buf_err_q[match_idx] &&
-      !ref_now[match_idx];
+  // A row of count 0 is complete at once, even when its buffer still waits
+  // for the row engine to look the count up.
+  wire match_full = buf_full_q[match_idx] && !buf_err_q[match_idx];
+  wire match_zero = buf_need_q[match_idx] && !cnt_look_valid;
+  wire match_ready = match_any && !ref_now[match_idx] && (match_full || match_zero);
   wire new_slot_pend = (slot_wait[0] && (slot_bin_0 == s1_bin_q)) ||
       (slot_wait[1] && (slot_bin_1 == s1_bin_q));
   wire new_pend = !geo_change &&
       (new_slot_pend || (hand_over && !cur_have_q && (vis_bin_q == s1_bin_q)));
   wire new_zero = !match_any && !new_pend && (geo_change || !cnt_look_valid);
   wire new_ready = match_ready || new_zero;
-  wire [COUNT_W-1:0] new_cnt = match_ready ? buf_cnt_q[match_idx] : {COUNT_W{1'b0}};
+  wire [COUNT_W-1:0] new_cnt = (match_ready && match_full) ? buf_cnt_q[match_idx] : {COUNT_W{1'b0}};
   wire new_alloc = start_now && !match_any && !new_pend && alloc_any && !slot_alloc;
 
   // The group's own decisions

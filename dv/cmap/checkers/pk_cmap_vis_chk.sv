@@ -46,6 +46,7 @@ module pk_cmap_vis_chk (
     input logic [9:0] dec_buf_tag,
     input logic       dec_buf_ref,
     input logic       dec_buf_eng,
+    input logic       dec_buf_need,
     input logic       clear_apply
 );
 
@@ -107,7 +108,8 @@ module pk_cmap_vis_chk (
   // row, and a visit keeps the count it took.
   wire chk_pend = (slot_v_q[0] && !slot_buf_v_q[0] && (slot_bin_0 == s1_bin_q)) ||
       (slot_v_q[1] && !slot_buf_v_q[1] && (slot_bin_1 == s1_bin_q));
-  wire chk_zero_start = start_now && !match_any && (geo_change || (!cnt_look_valid && !chk_pend));
+  wire chk_zero_start = start_now && (geo_change || (!cnt_look_valid && !chk_pend &&
+      (!match_any || (dec_buf_need && !dec_buf_ref))));
   wire chk_zero_taken = !start_now && vis_complete_q && (vis_cnt_q == 8'd0);
 
   a_mapped_complete :
@@ -193,5 +195,6 @@ bind pk_cmap pk_cmap_vis_chk u_pk_cmap_vis_chk (
     .dec_buf_tag   (u_vis.buf_tag_q[u_vis.g_buf]),
     .dec_buf_ref   (u_vis.ref_now[u_vis.g_buf]),
     .dec_buf_eng   (buf_eng[u_vis.g_buf]),
+    .dec_buf_need  (buf_need[u_vis.g_buf]),
     .clear_apply   (vis_clear)
 );
