@@ -2,7 +2,10 @@
 # config.mk : layout settings for the stock flow on IHP SG13G2
 # =============================================================================
 # The netlist comes from the project's synthesis step. PNR_TOP names the
-# block or unit laid out, all from this file and pk_cfar.sdc.
+# block or unit laid out. The plot extractor's units (pk_plx_*) take
+# pk_plx.sdc, the clutter map (pk_cmap*) pk_cmap.sdc, and both every macro
+# family of the RAM wrapper. The detector's units take pk_cfar.sdc and the
+# macros of the sweep buffer.
 
 SYN_DIR := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
 
@@ -14,7 +17,10 @@ export DESIGN_NAME         = $(PNR_TOP)
 export DESIGN_NICKNAME     = $(PNR_TOP)
 export PLATFORM            = ihp-sg13g2
 export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
-export SDC_FILE            = $(SYN_DIR)/pk_cfar.sdc
+export SDC_FILE            = $(PNR_SDC)
+
+PLX_TOP  := $(filter pk_plx%,$(PNR_TOP))
+CMAP_TOP := $(filter pk_cmap%,$(PNR_TOP))
 
 # -----------------------------------------------------------------------------
 # Corners and SRAM macros
@@ -23,7 +29,16 @@ export SDC_FILE            = $(SYN_DIR)/pk_cfar.sdc
 # in place of the older copies in the flow's platform folder.
 CELL_LIB_DIR = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/lib
 SRAM_DIR     = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
-SRAM_CELLS   = RM_IHPSG13_1P_4096x16_c3_bm_bist RM_IHPSG13_1P_4096x8_c3_bm_bist
+
+ifneq ($(PLX_TOP)$(CMAP_TOP),)
+PNR_SDC    = $(SYN_DIR)/$(if $(PLX_TOP),pk_plx,pk_cmap).sdc
+SRAM_CELLS = RM_IHPSG13_1P_256x48_c2_bm_bist  RM_IHPSG13_1P_512x64_c2_bm_bist \
+             RM_IHPSG13_1P_1024x64_c2_bm_bist RM_IHPSG13_1P_2048x64_c2_bm_bist \
+             RM_IHPSG13_1P_4096x16_c3_bm_bist RM_IHPSG13_1P_4096x8_c3_bm_bist
+else
+PNR_SDC    = $(SYN_DIR)/pk_cfar.sdc
+SRAM_CELLS = RM_IHPSG13_1P_4096x16_c3_bm_bist RM_IHPSG13_1P_4096x8_c3_bm_bist
+endif
 
 export CORNERS              = slow fast
 export ADDITIONAL_LEFS      = $(foreach m,$(SRAM_CELLS),$(SRAM_DIR)/lef/$(m).lef)
@@ -43,10 +58,21 @@ export HOLD_SLACK_MARGIN    = 0.2
 # -----------------------------------------------------------------------------
 # Units with the sweep buffer get a fixed die holding two rows of macros, one
 # per bank, with the logic in the channel between them and to their right.
+# Other units with macros get a fixed die each (width and height in um), with
+# the macros in rows at its bottom.
+MACRO_DIE_pk_plx_in  = 1400 700
+MACRO_DIE_pk_plx_fin = 800 800
+MACRO_DIE_pk_plx_asc = 2100 2100
+
 ifneq ($(filter pk_cfar pk_ing,$(PNR_TOP)),)
 export DIE_AREA            = 0 0 1500 1560
 export CORE_AREA           = 20 20 1480 1540
 export MACRO_PLACEMENT_TCL = $(SYN_DIR)/macro_place.tcl
+export MACRO_PLACE_HALO    = 40 40
+else ifneq ($(MACRO_DIE_$(PNR_TOP)),)
+export DIE_AREA            = 0 0 $(MACRO_DIE_$(PNR_TOP))
+export CORE_AREA          := 20 20 $(foreach size,$(MACRO_DIE_$(PNR_TOP)),$(shell echo $$(( $(size) - 20 ))))
+export MACRO_PLACEMENT_TCL = $(SYN_DIR)/macro_rows.tcl
 export MACRO_PLACE_HALO    = 40 40
 else
 export CORE_UTILIZATION    = 45
