@@ -159,9 +159,11 @@ $(PNR_DIR)/%/signoff.txt: $(PNR_DIR)/%/layout.txt $(TOOLS_DIR)/ref_x.py
 
 # laypnr times the routed design again at each corner of the flow, with the
 # kit's Liberty files that synthesis reads, and fails if the flow read others.
-# $(call corner_run,LOGS,RESULTS,OUT)
+# The macro files default to those of the sweep buffer.
+# $(call corner_run,LOGS,RESULTS,OUT[,SRAM_SLOW,SRAM_FAST])
 corner_run = CORNER_LOGS=$(abspath $(1)) CORNER_RESULTS=$(abspath $(2)) CORNER_OUT=$(abspath $(3)) \
-             CORNER_LIBS_slow="$(IHP_SLOW_LIB) $(IHP_SRAM_SLOW)" CORNER_LIBS_fast="$(IHP_FAST_LIB) $(IHP_SRAM_FAST)" \
+             CORNER_LIBS_slow="$(IHP_SLOW_LIB) $(if $(4),$(4),$(IHP_SRAM_SLOW))" \
+             CORNER_LIBS_fast="$(IHP_FAST_LIB) $(if $(5),$(5),$(IHP_SRAM_FAST))" \
              $(LAYPNR) -exit $(TOOLS_DIR)/corner_slack.tcl >$(3:.txt=.log) 2>&1 \
              || { tail -n 5 $(3:.txt=.log); echo "corner timing failed, see $(3:.txt=.log)"; exit 1; }
 
@@ -220,3 +222,119 @@ eq-plx: $(PLX_SUMMARY) $(TOOLS_DIR)/ref_x.py
 	    [ $$status -eq 0 ] || { echo "eq-plx failed after $$seconds s"; exit 1; }; \
 	    echo "pk_plx netlist equivalent to the RTL at $(PLX_SYNTH_PARAMS), no unknown value in its reference, eq_s $$seconds" \
 	        | tee $(PLX_EQ_DIR).txt
+
+# -----------------------------------------------------------------------------
+# Plot extractor layout, unit by unit
+# -----------------------------------------------------------------------------
+# pk_plx synthesizes to about 71,000 cells, so each unit is synthesized alone
+# from the block's file list at PLX_SYNTH_PARAMS and laid out under
+# syn/config.mk, which takes syn/pk_plx.sdc and the macro families of
+# IHP_PLX_SRAMS for every top named pk_plx_*. The association unit gives
+# about 52,000 cells, so its own units go in its place (PLX_ASC_UNITS).
+PLX_ASC_UNITS ?= pk_plx_asc
+PLX_PNR_UNITS ?= pk_plx_in pk_plx_run $(PLX_ASC_UNITS) pk_plx_fin pk_plx_csr
+PLX_UNIT_DIR  := $(SYNTH_DIR)/units/plx
+PLX_PNR_DIR   := $(PNR_DIR)/plx
+PLX_PNR_INPUTS = $(PNR_CONFIG) $(wildcard syn/*.tcl) $(PLX_SDC)
+PLX_RTL       := $(wildcard rtl/plx/*.v rtl/common/*.v rtl/include/*.vh) $(PLX_SYNTH_LIST)
+
+# Units without the block's size parameter take none.
+plx_unit_params = $(if $(shell grep -ls 'parameter PLOT_MAX' rtl/plx/$(1).v),$(PLX_SYNTH_PARAMS))
+
+PLX_UNIT_SUMMARIES := $(PLX_PNR_UNITS:%=$(PLX_UNIT_DIR)/%.summary)
+PLX_SIGNOFFS       := $(PLX_PNR_UNITS:%=$(PLX_PNR_DIR)/%/signoff.txt)
+
+.PHONY: synth-plx-units pnr-plx
+.PRECIOUS: $(PLX_PNR_DIR)/%/layout.stamp $(PLX_PNR_DIR)/%/layout.txt
+
+synth-plx-units: $(PLX_UNIT_SUMMARIES)
+	@for s in $^; do \
+	    awk '$$1 ~ /^(top|cells|macros|area_um2|worst_slack_ns|critical_to)$$/ { printf "%s ", $$2 } END { print "" }' $$s; \
+	done
+	@status=0; for s in $^; do $(call synth_check,$$s) || status=1; done; exit $$status
+
+pnr-plx: $(PLX_SIGNOFFS)
+	@cat $^
+
+$(PLX_UNIT_SUMMARIES): $(PLX_UNIT_DIR)/%.summary: $(PLX_RTL) $(PLX_SDC) $(TOOLS_DIR)/synth.tcl
+	@$(SYNTH_TOOL_CHECK) || { echo "synthesis tool not found"; exit 1; }
+	@mkdir -p $(PLX_UNIT_DIR)
+	@rm -f $@
+	@$(call synth_run,$*,$(PLX_UNIT_DIR),lists=$(PLX_SYNTH_LIST),$(call plx_unit_params,$*),$(SYNTH_STAGES),$(PLX_UNIT_DIR)/$*.log,$(PLX_SDC),$(IHP_PLX_SRAM_SLOW))
+
+$(PLX_PNR_UNITS:%=$(PLX_PNR_DIR)/%/layout.stamp): $(PLX_PNR_DIR)/%/layout.stamp: $(PLX_UNIT_DIR)/%.summary $(PLX_PNR_INPUTS)
+	@test -n "$(LAYPNR)" || { echo "router not found"; exit 1; }
+	@rm -f $@
+	@start=$$(date +%s); ( $(call pnr_flow,$*,$(PLX_UNIT_DIR)/$*.v,$(PLX_PNR_DIR)/$*) ) || exit 1; \
+	    echo "layout_s $$(( $$(date +%s) - start ))" >$@
+
+$(PLX_PNR_UNITS:%=$(PLX_PNR_DIR)/%/layout.txt): $(PLX_PNR_DIR)/%/layout.txt: $(PLX_PNR_DIR)/%/layout.stamp $(TOOLS_DIR)/corner_slack.tcl $(TOOLS_DIR)/pnr_check.py
+	@rm -f $@
+	@$(call corner_run,$(PLX_PNR_DIR)/$*/logs/ihp-sg13g2/$*/base,$(PLX_PNR_DIR)/$*/results/ihp-sg13g2/$*/base,$(PLX_PNR_DIR)/$*/corners.txt,$(IHP_PLX_SRAM_SLOW),$(IHP_PLX_SRAM_FAST))
+	@python3 $(TOOLS_DIR)/pnr_check.py $(PLX_PNR_DIR)/$*/logs/ihp-sg13g2/$*/base $(PLX_PNR_DIR)/$*/corners.txt >$@.new \
+	    || { cat $@.new; exit 1; }
+	@mv $@.new $@
+	@cat $@
+
+$(PLX_SIGNOFFS): $(PLX_PNR_DIR)/%/signoff.txt: $(PLX_PNR_DIR)/%/layout.txt $(TOOLS_DIR)/ref_x.py
+	@rm -f $@
+	@start=$$(date +%s); ( $(call eq_run,$*,$(PLX_PNR_DIR)/$*/results/ihp-sg13g2/$*/base/6_final.v,$(PLX_UNIT_DIR)/$*.stages,$(abspath $(PLX_PNR_DIR)/$*/eq),$(PLX_EQ_LIBS),-f $(PLX_SYNTH_LIST) $(addprefix -G ,$(call plx_unit_params,$*)),$(PLX_EQ_BUDGET_S)) ); \
+	    status=$$?; echo "eqcheck_s $$(( $$(date +%s) - start ))" >$(PLX_PNR_DIR)/$*/eq.stamp; exit $$status
+	@{ cat $<; echo "$* routed netlist equivalent to the RTL, no unknown value in its reference," \
+	    "$$(cat $(PLX_PNR_DIR)/$*/layout.stamp) $$(cat $(PLX_PNR_DIR)/$*/eq.stamp)"; } >$@
+
+# -----------------------------------------------------------------------------
+# Clutter map at the slow corner, and its layout whole
+# -----------------------------------------------------------------------------
+# The clutter map is laid out whole from syn/config.mk, which takes
+# syn/pk_cmap.sdc for it, and only while it stays under the 40,000 cells of
+# one layout.
+CMAP_SYNTH_DIR    ?= $(SYNTH_DIR)/cmap
+CMAP_SYNTH_LIST   ?= rtl/cmap/pk_cmap.f
+CMAP_SYNTH_PARAMS ?=
+CMAP_SDC          ?= syn/pk_cmap.sdc
+CMAP_SUMMARY      := $(CMAP_SYNTH_DIR)/pk_cmap.summary
+CMAP_PNR_DIR      := $(PNR_DIR)/pk_cmap
+CMAP_CELLS_MAX    ?= 40000
+CMAP_RTL          := $(wildcard rtl/cmap/*.v rtl/common/*.v rtl/include/*.vh) $(CMAP_SYNTH_LIST)
+
+.PHONY: synth-cmap pnr-cmap
+.PRECIOUS: $(CMAP_PNR_DIR)/layout.stamp $(CMAP_PNR_DIR)/layout.txt
+
+synth-cmap: $(CMAP_SUMMARY)
+	@cat $<
+	@$(call synth_check,$<)
+
+$(CMAP_SUMMARY): $(CMAP_RTL) $(CMAP_SDC) $(TOOLS_DIR)/synth.tcl
+	@$(SYNTH_TOOL_CHECK) || { echo "synthesis tool not found"; exit 1; }
+	@mkdir -p $(CMAP_SYNTH_DIR)
+	@rm -f $@
+	@$(call synth_run,pk_cmap,$(CMAP_SYNTH_DIR),lists=$(CMAP_SYNTH_LIST),$(CMAP_SYNTH_PARAMS),$(SYNTH_STAGES),$(CMAP_SYNTH_DIR)/pk_cmap.log,$(CMAP_SDC),$(IHP_PLX_SRAM_SLOW))
+
+pnr-cmap: $(CMAP_PNR_DIR)/signoff.txt
+	@cat $<
+
+$(CMAP_PNR_DIR)/layout.stamp: $(CMAP_SUMMARY) $(PNR_CONFIG) $(wildcard syn/*.tcl) $(CMAP_SDC)
+	@test -n "$(LAYPNR)" || { echo "router not found"; exit 1; }
+	@$(call synth_check,$<)
+	@cells=$$(awk '$$1 == "cells" { print $$2 }' $<); \
+	    [ -n "$$cells" ] && [ $$cells -lt $(CMAP_CELLS_MAX) ] \
+	    || { echo "pk_cmap has $${cells:-no count of} cells, not under $(CMAP_CELLS_MAX), so it is not laid out whole"; exit 1; }
+	@rm -f $@
+	@start=$$(date +%s); ( $(call pnr_flow,pk_cmap,$(CMAP_SYNTH_DIR)/pk_cmap.v,$(CMAP_PNR_DIR)) ) || exit 1; \
+	    echo "layout_s $$(( $$(date +%s) - start ))" >$@
+
+$(CMAP_PNR_DIR)/layout.txt: $(CMAP_PNR_DIR)/layout.stamp $(TOOLS_DIR)/corner_slack.tcl $(TOOLS_DIR)/pnr_check.py
+	@rm -f $@
+	@$(call corner_run,$(CMAP_PNR_DIR)/logs/ihp-sg13g2/pk_cmap/base,$(CMAP_PNR_DIR)/results/ihp-sg13g2/pk_cmap/base,$(CMAP_PNR_DIR)/corners.txt,$(IHP_PLX_SRAM_SLOW),$(IHP_PLX_SRAM_FAST))
+	@python3 $(TOOLS_DIR)/pnr_check.py $(CMAP_PNR_DIR)/logs/ihp-sg13g2/pk_cmap/base $(CMAP_PNR_DIR)/corners.txt >$@.new \
+	    || { cat $@.new; exit 1; }
+	@mv $@.new $@
+	@cat $@
+
+$(CMAP_PNR_DIR)/signoff.txt: $(CMAP_PNR_DIR)/layout.txt $(TOOLS_DIR)/ref_x.py
+	@rm -f $@
+	@start=$$(date +%s); ( $(call eq_run,pk_cmap,$(CMAP_PNR_DIR)/results/ihp-sg13g2/pk_cmap/base/6_final.v,$(CMAP_SYNTH_DIR)/pk_cmap.stages,$(abspath $(CMAP_PNR_DIR)/eq),$(PLX_EQ_LIBS),-f $(CMAP_SYNTH_LIST) $(addprefix -G ,$(CMAP_SYNTH_PARAMS)),$(PLX_EQ_BUDGET_S)) ); \
+	    status=$$?; echo "eqcheck_s $$(( $$(date +%s) - start ))" >$(CMAP_PNR_DIR)/eq.stamp; exit $$status
+	@{ cat $<; echo "pk_cmap routed netlist equivalent to the RTL, no unknown value in its reference," \
+	    "$$(cat $(CMAP_PNR_DIR)/layout.stamp) $$(cat $(CMAP_PNR_DIR)/eq.stamp)"; } >$@
