@@ -145,7 +145,8 @@ $(PNR_DIR)/%/layout.stamp: $(UNIT_DIR)/%.summary $(PNR_INPUTS)
 $(PNR_DIR)/%/layout.txt: $(PNR_DIR)/%/layout.stamp $(TOOLS_DIR)/corner_slack.tcl $(TOOLS_DIR)/pnr_check.py
 	@rm -f $@
 	@$(call corner_run,$(PNR_DIR)/$*/logs/ihp-sg13g2/$*/base,$(PNR_DIR)/$*/results/ihp-sg13g2/$*/base,$(PNR_DIR)/$*/corners.txt)
-	@python3 $(TOOLS_DIR)/pnr_check.py $(PNR_DIR)/$*/logs/ihp-sg13g2/$*/base $(PNR_DIR)/$*/corners.txt >$@.new \
+	@python3 $(TOOLS_DIR)/pnr_check.py $(PNR_DIR)/$*/logs/ihp-sg13g2/$*/base $(PNR_DIR)/$*/corners.txt \
+	    $(PNR_DIR)/$*/results/ihp-sg13g2/$*/base >$@.new \
 	    || { cat $@.new; exit 1; }
 	@mv $@.new $@
 	@cat $@
@@ -271,7 +272,8 @@ $(PLX_PNR_UNITS:%=$(PLX_PNR_DIR)/%/layout.stamp): $(PLX_PNR_DIR)/%/layout.stamp:
 $(PLX_PNR_UNITS:%=$(PLX_PNR_DIR)/%/layout.txt): $(PLX_PNR_DIR)/%/layout.txt: $(PLX_PNR_DIR)/%/layout.stamp $(TOOLS_DIR)/corner_slack.tcl $(TOOLS_DIR)/pnr_check.py
 	@rm -f $@
 	@$(call corner_run,$(PLX_PNR_DIR)/$*/logs/ihp-sg13g2/$*/base,$(PLX_PNR_DIR)/$*/results/ihp-sg13g2/$*/base,$(PLX_PNR_DIR)/$*/corners.txt,$(IHP_PLX_SRAM_SLOW),$(IHP_PLX_SRAM_FAST))
-	@python3 $(TOOLS_DIR)/pnr_check.py $(PLX_PNR_DIR)/$*/logs/ihp-sg13g2/$*/base $(PLX_PNR_DIR)/$*/corners.txt >$@.new \
+	@python3 $(TOOLS_DIR)/pnr_check.py $(PLX_PNR_DIR)/$*/logs/ihp-sg13g2/$*/base $(PLX_PNR_DIR)/$*/corners.txt \
+	    $(PLX_PNR_DIR)/$*/results/ihp-sg13g2/$*/base >$@.new \
 	    || { cat $@.new; exit 1; }
 	@mv $@.new $@
 	@cat $@
@@ -327,7 +329,8 @@ $(CMAP_PNR_DIR)/layout.stamp: $(CMAP_SUMMARY) $(PNR_CONFIG) $(wildcard syn/*.tcl
 $(CMAP_PNR_DIR)/layout.txt: $(CMAP_PNR_DIR)/layout.stamp $(TOOLS_DIR)/corner_slack.tcl $(TOOLS_DIR)/pnr_check.py
 	@rm -f $@
 	@$(call corner_run,$(CMAP_PNR_DIR)/logs/ihp-sg13g2/pk_cmap/base,$(CMAP_PNR_DIR)/results/ihp-sg13g2/pk_cmap/base,$(CMAP_PNR_DIR)/corners.txt,$(IHP_PLX_SRAM_SLOW),$(IHP_PLX_SRAM_FAST))
-	@python3 $(TOOLS_DIR)/pnr_check.py $(CMAP_PNR_DIR)/logs/ihp-sg13g2/pk_cmap/base $(CMAP_PNR_DIR)/corners.txt >$@.new \
+	@python3 $(TOOLS_DIR)/pnr_check.py $(CMAP_PNR_DIR)/logs/ihp-sg13g2/pk_cmap/base $(CMAP_PNR_DIR)/corners.txt \
+	    $(CMAP_PNR_DIR)/results/ihp-sg13g2/pk_cmap/base >$@.new \
 	    || { cat $@.new; exit 1; }
 	@mv $@.new $@
 	@cat $@

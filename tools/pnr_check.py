@@ -2,14 +2,20 @@
 # =============================================================================
 # pnr_check.py : sign-off checks on the flow's layout metrics
 # =============================================================================
-"""Fail unless the layout is fully routed, clean and meets setup and hold.
+"""Fail unless the layout is fully routed, clean, meets setup and hold, and
+has a minimum and a maximum delay on every port but the clock.
 
-Usage: pnr_check.py LOGS CORNERS, with CORNERS the file of corner_slack.tcl.
+Usage: pnr_check.py LOGS CORNERS RESULTS, with CORNERS the file of
+corner_slack.tcl and RESULTS the folder of 6_final.v and 6_final.sdc.
 """
 
 import json
+import re
 import sys
 from pathlib import Path
+
+PORT_DECL = re.compile(r"^\s*(input|output|inout)\s+(?:\[(\d+):(\d+)\]\s*)?([^;]+);")
+PORT_DELAY = re.compile(r"^set_(input|output)_delay\s.*-(min|max)\s.*\[get_ports \{([^}]*)\}\]")
 
 
 def load(logs, step):
@@ -35,8 +41,57 @@ def load_corners(path):
     return value
 
 
+def port_bits(netlist):
+    """Ports of the top module, bit by bit, with their direction."""
+    if not netlist.is_file():
+        sys.exit(f"missing netlist {netlist}")
+    bits = {}
+    for line in netlist.read_text().splitlines():
+        if line.startswith("endmodule"):
+            break
+        match = PORT_DECL.match(line)
+        if not match:
+            continue
+        direction, msb, lsb, names = match.groups()
+        for name in (word.strip() for word in names.split(",")):
+            if msb is None:
+                bits[name] = direction
+                continue
+            low, high = sorted((int(msb), int(lsb)))
+            for index in range(low, high + 1):
+                bits[f"{name}[{index}]"] = direction
+    if not bits:
+        sys.exit(f"no ports found in {netlist}")
+    return bits
+
+
+def unconstrained_ports(results):
+    """Port bits that lack a minimum or a maximum delay, the clock aside."""
+    results = Path(results)
+    sdc = results / "6_final.sdc"
+    if not sdc.is_file():
+        sys.exit(f"missing constraints {sdc}")
+    bits = port_bits(results / "6_final.v")
+    clocks = set(re.findall(r"^create_clock\s.*\[get_ports \{([^}]*)\}\]",
+                            sdc.read_text(), re.MULTILINE))
+    delays = {}
+    for line in sdc.read_text().splitlines():
+        match = PORT_DELAY.match(line)
+        if match:
+            kind, bound, ports = match.groups()
+            for port in ports.split():
+                delays.setdefault((kind, port), set()).add(bound)
+    missing = []
+    for port, direction in sorted(bits.items()):
+        if port in clocks:
+            continue
+        if delays.get((direction, port), set()) != {"min", "max"}:
+            missing.append(port)
+    return len(bits), missing
+
+
 def main():
-    if len(sys.argv) != 3:
+    if len(sys.argv) != 4:
         sys.exit(__doc__)
     logs = sys.argv[1]
     route = load(logs, "5_2_route")
@@ -72,6 +127,9 @@ def main():
     for name in ("setup_slow", "hold_slow", "setup_fast", "hold_fast"):
         if corner[name] < 0:
             faults.append(f"{name.replace('_', ' slack ')} {corner[name]:.3f} ns")
+    ports, missing = unconstrained_ports(sys.argv[3])
+    if missing:
+        faults.append(f"{len(missing)} ports without both port delays ({' '.join(missing[:4])})")
 
     # The count holds no fill cells and no macros.
     cells = value["cells"]
@@ -80,6 +138,7 @@ def main():
           f"setup slow {corner['setup_slow']:6.3f} fast {corner['setup_fast']:6.3f} ns  "
           f"hold slow {corner['hold_slow']:5.3f} fast {corner['hold_fast']:5.3f} ns  "
           f"drc {value['drc']:.0f}  nets {value['routed'] + value['special']:.0f}/{value['nets']:.0f}  "
+          f"ports {ports - len(missing)}/{ports}  "
           f"{'; '.join(faults) or 'clean'}")
     sys.exit(1 if faults else 0)
 
