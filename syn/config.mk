@@ -59,10 +59,14 @@ export HOLD_SLACK_MARGIN    = 0.2
 # Units with the sweep buffer get a fixed die holding two rows of macros, one
 # per bank, with the logic in the channel between them and to their right.
 # Other units with macros get a fixed die each (width and height in um), with
-# the macros in rows at its bottom.
+# the macros in rows at its bottom. Units with many macros (MACRO_COLUMNS) get
+# them in columns along both sides instead, because routes from the channels
+# between stacked rows had to squeeze between the macros.
 MACRO_DIE_pk_plx_in  = 1400 700
 MACRO_DIE_pk_plx_fin = 800 800
-MACRO_DIE_pk_plx_asc = 2100 2100
+MACRO_DIE_pk_plx_asc = 2700 1900
+MACRO_DIE_pk_cmap    = 2000 1800
+MACRO_COLUMNS        = pk_plx_asc
 
 ifneq ($(filter pk_cfar pk_ing,$(PNR_TOP)),)
 export DIE_AREA            = 0 0 1500 1560
@@ -72,7 +76,7 @@ export MACRO_PLACE_HALO    = 40 40
 else ifneq ($(MACRO_DIE_$(PNR_TOP)),)
 export DIE_AREA            = 0 0 $(MACRO_DIE_$(PNR_TOP))
 export CORE_AREA          := 20 20 $(foreach size,$(MACRO_DIE_$(PNR_TOP)),$(shell echo $$(( $(size) - 20 ))))
-export MACRO_PLACEMENT_TCL = $(SYN_DIR)/macro_rows.tcl
+export MACRO_PLACEMENT_TCL = $(SYN_DIR)/macro_$(if $(filter $(PNR_TOP),$(MACRO_COLUMNS)),columns,rows).tcl
 export MACRO_PLACE_HALO    = 40 40
 else
 export CORE_UTILIZATION    = 45
