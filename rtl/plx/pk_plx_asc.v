@@ -145,7 +145,6 @@ module pk_plx_asc #(
   reg asc_flushing_q;
   reg asc_flush_run_q;
   reg asc_pass_tail_q;
-  reg asc_flush_tail_q;
   wire asc_idle;
   wire bq_settled;
 
@@ -190,44 +189,41 @@ module pk_plx_asc #(
     end
   end
 
-  // Pass and flush sequencing. The end of a pass or flush is reported once
-  // the boundary queue head for the next sweep is in place.
+  // Pass and flush sequencing. The end of a pass is reported once the
+  // boundary queue head for the next sweep is in place. A flush takes one
+  // list entry per cycle from its first cycle and ends with the last one.
+  wire flush_go;
+  wire flush_walk;
   wire flush_last;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      asc_busy_q       <= 1'b0;
-      asc_flushing_q   <= 1'b0;
-      asc_flush_run_q  <= 1'b0;
-      asc_flush_done   <= 1'b0;
-      asc_pass_done    <= 1'b0;
-      asc_pass_tail_q  <= 1'b0;
-      asc_flush_tail_q <= 1'b0;
+      asc_busy_q      <= 1'b0;
+      asc_flushing_q  <= 1'b0;
+      asc_flush_run_q <= 1'b0;
+      asc_flush_done  <= 1'b0;
+      asc_pass_done   <= 1'b0;
+      asc_pass_tail_q <= 1'b0;
     end else begin
       if (pass_start) begin
         asc_busy_q <= 1'b1;
       end else if (asc_pass_done) begin
         asc_busy_q <= 1'b0;
       end
-      if (in_flush && asc_idle) begin
+      if (flush_go) begin
         asc_flushing_q <= 1'b1;
       end else if (asc_flush_done) begin
         asc_flushing_q <= 1'b0;
       end
-      asc_flush_run_q <= asc_flushing_q && !flush_last && !asc_flush_tail_q && !asc_flush_done;
+      asc_flush_run_q <= flush_walk && !flush_last;
 
       if (pass_done) begin
         asc_pass_tail_q <= 1'b1;
       end else if (bq_settled) begin
         asc_pass_tail_q <= 1'b0;
       end
-      if (flush_last) begin
-        asc_flush_tail_q <= 1'b1;
-      end else if (bq_settled) begin
-        asc_flush_tail_q <= 1'b0;
-      end
       asc_pass_done  <= asc_pass_tail_q && bq_settled;
-      asc_flush_done <= asc_flush_tail_q && bq_settled;
+      asc_flush_done <= flush_last;
     end
   end
 
@@ -245,6 +241,8 @@ module pk_plx_asc #(
   wire lh_valid;
   wire [PLX_LE_W-1:0] lh_entry;
   wire lh_done;
+  wire lh_last;
+  wire [PLX_OPEN_W-1:0] list_count;
   wire lh_pop_pass;
   wire lh_pop_flush;
   wire lh_rd;
@@ -252,7 +250,10 @@ module pk_plx_asc #(
   wire [PLX_LE_W-1:0] lst_rdata0;
   wire [PLX_LE_W-1:0] lst_rdata1;
 
-  assign lh_start = pass_start || (in_flush && asc_idle);
+  // The reader loads the new list as soon as the pass ends, so that the next
+  // pass or flush finds its head in place.
+  assign lh_start   = pass_done;
+  assign list_count = asc_lst_wr_ptr_q + {{(PLX_OPEN_W - 1) {1'b0}}, list_wr};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -267,7 +268,7 @@ module pk_plx_asc #(
       end
       if (pass_done) begin
         asc_lst_cur_q <= !asc_lst_cur_q;
-        asc_lst_cnt_q <= asc_lst_wr_ptr_q + {{(PLX_OPEN_W - 1) {1'b0}}, list_wr};
+        asc_lst_cnt_q <= list_count;
       end else if (flush_last) begin
         asc_lst_cnt_q <= {PLX_OPEN_W{1'b0}};
       end
@@ -281,11 +282,12 @@ module pk_plx_asc #(
       .clk       (clk),
       .rst_n     (rst_n),
       .start     (lh_start),
-      .count     (asc_lst_cnt_q),
+      .count     (list_count),
       .pop       (lh_pop_pass || lh_pop_flush),
       .head_valid(lh_valid),
       .head_data (lh_entry),
       .done      (lh_done),
+      .last      (lh_last),
       .ram_rd    (lh_rd),
       .ram_addr  (lh_addr),
       .ram_rdata (asc_lst_cur_q ? lst_rdata1 : lst_rdata0)
@@ -343,8 +345,9 @@ module pk_plx_asc #(
   wire [PLX_BQ_W-1:0] bq_rdata0;
   wire [PLX_BQ_W-1:0] bq_rdata1;
 
-  // Reload the read side as soon as a pass or flush ends, ahead of the next START.
-  assign bq_start = pass_done || flush_last;
+  // Reload the read side as soon as a pass ends, ahead of the next START. A
+  // flush empties it in its first cycle.
+  assign bq_start = pass_done || flush_go;
   assign bq_count = pass_done ? asc_bq_wr_ptr_q : {PLX_OPEN_W{1'b0}};
 
   always @(posedge clk or negedge rst_n) begin
@@ -365,6 +368,7 @@ module pk_plx_asc #(
 
   wire bq_done;
 
+  /* verilator lint_off PINCONNECTEMPTY */
   pk_plx_asc_rdq #(
       .DEPTH(PLX_BQ_DEPTH),
       .WIDTH(PLX_BQ_W)
@@ -377,10 +381,12 @@ module pk_plx_asc #(
       .head_valid(asc_bq_valid),
       .head_data (bq_head),
       .done      (bq_done),
+      .last      (),
       .ram_rd    (bq_rd),
       .ram_addr  (bq_addr),
       .ram_rdata (asc_bq_cur_q ? bq_rdata1 : bq_rdata0)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   assign bq_settled = asc_bq_valid || bq_done;
 
@@ -668,8 +674,10 @@ module pk_plx_asc #(
   wire [PLX_PFLAGS_W-1:0] flush_flags;
   wire flush_mark;
 
-  assign lh_pop_flush = asc_flush_run_q && lh_valid;
-  assign flush_last = asc_flush_run_q && lh_done;
+  assign flush_go = in_flush && asc_idle;
+  assign flush_walk = flush_go || asc_flush_run_q;
+  assign lh_pop_flush = flush_walk && lh_valid;
+  assign flush_last = flush_walk && (lh_done || lh_last);
   assign flush_mark = lh_entry[PLX_LE_LAZY] ||
                       ((lh_entry[PLX_LE_AGE_LSB+:PLX_AGE_W] == {PLX_AGE_W{1'b0}}) && asc_verdict_q);
   assign flush_flags = ({{(PLX_PFLAGS_W - 1) {1'b0}}, 1'b1} << PLX_PF_FLUSHED) |

@@ -14,6 +14,7 @@ module pk_plx_asc_rdq #(
     head_valid,
     head_data,
     done,
+    last,
     ram_rd,
     ram_addr,
     ram_rdata
@@ -33,6 +34,7 @@ module pk_plx_asc_rdq #(
   output wire head_valid;
   output wire [WIDTH-1:0] head_data;
   output wire done;
+  output wire last;
   output wire ram_rd;
   output wire [ADDR_W-1:0] ram_addr;
   input wire [WIDTH-1:0] ram_rdata;
@@ -111,5 +113,6 @@ module pk_plx_asc_rdq #(
   assign head_valid = (rdq_cnt_q != 2'd0);
   assign head_data  = rdq_buf0_q;
   assign done       = !rdq_more && !rdq_inflight_q && (rdq_cnt_q == 2'd0);
+  assign last       = !rdq_more && !rdq_inflight_q && (rdq_cnt_q == 2'd1);
 
 endmodule

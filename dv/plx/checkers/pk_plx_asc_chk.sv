@@ -74,6 +74,18 @@ module pk_plx_asc_chk #(
   assert property (pk_plx_asc.run_bq_pop |-> pk_plx_asc.asc_bq_valid)
   else $error("boundary popped from an empty queue");
 
+  a_flush_head :
+  assert property (pk_plx_asc.in_flush |-> pk_plx_asc.lh_valid || pk_plx_asc.lh_done)
+  else $error("flush started before the list head was loaded");
+
+  a_pass_head :
+  assert property (pk_plx_asc.pass_start |-> pk_plx_asc.lh_valid || pk_plx_asc.lh_done)
+  else $error("pass started before the list head was loaded");
+
+  a_flush_one :
+  assert property (pk_plx_asc.flush_walk |-> pk_plx_asc.lh_pop_flush || pk_plx_asc.flush_last)
+  else $error("flush cycle without a close");
+
   a_in_flush_idle :
   assert property (pk_plx_asc.in_flush |-> pk_plx_asc.asc_idle)
   else $error("flush requested during a pass or flush");
@@ -634,9 +646,10 @@ module pk_plx_asc_chk #(
   assert property (chk_closed_cnt <= PLOT_MAX)
   else $error("%0d ids owned by closed plots, more than PLOT_MAX", chk_closed_cnt);
 
-  // OPEN is final once the pass or flush has reported its end.
+  // OPEN is final once the pass or flush has reported its end. A flush
+  // closes its first plot in the cycle it starts.
   a_open_idle :
-  assert property (pk_plx_asc.asc_idle |=> $stable(pk_plx_asc.asc_open))
+  assert property (pk_plx_asc.asc_idle && !pk_plx_asc.in_flush |=> $stable(pk_plx_asc.asc_open))
   else $error("open count changed outside a pass or flush");
 
   a_alloc_budget :
