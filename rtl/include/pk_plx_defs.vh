@@ -237,9 +237,8 @@ localparam PLX_LE_BPOS_LSB        = PLX_LE_BKIND + 1;
 localparam PLX_LE_W               = PLX_LE_BPOS_LSB + PLX_RNG_W;
 localparam PLX_BQ_W               = PLX_RNG_W + 1;                 // kind above position
 
-// Input hold at a pass end and a flush. A plot with a live boundary above
-// it takes two cycles of the walk and one of the flush.
-localparam PLX_IN_HOLD            = 3 * PLOT_MAX + PLX_PASS_LAT;
+// Input hold at a pass end and a flush, one cycle per plot in each
+localparam PLX_IN_HOLD            = 2 * PLOT_MAX + PLX_PASS_LAT;
 
 // Records pk_cfar can send during that hold, rounded up to a power of two
 localparam PLX_IN_NEED            = PLX_CFAR_BURST + PLX_IN_HOLD / 8 + 1;

@@ -11,6 +11,7 @@ rtl/plx/pk_plx_in.v
 rtl/plx/pk_plx_run.v
 rtl/plx/pk_plx_asc_rdq.v
 rtl/plx/pk_plx_asc_ids.v
+rtl/plx/pk_plx_asc_acc.v
 rtl/plx/pk_plx_asc_pass.v
 rtl/plx/pk_plx_asc_end.v
 rtl/plx/pk_plx_asc.v

@@ -233,6 +233,7 @@ module pk_plx_asc #(
   // List banks
   // ===========================================================================
   reg asc_lst_cur_q;
+  reg asc_lst_load_q;
   reg [PLX_OPEN_W-1:0] asc_lst_cnt_q;
   reg [PLX_OPEN_W-1:0] asc_lst_wr_ptr_q;
   wire list_wr;
@@ -242,7 +243,6 @@ module pk_plx_asc #(
   wire [PLX_LE_W-1:0] lh_entry;
   wire lh_done;
   wire lh_last;
-  wire [PLX_OPEN_W-1:0] list_count;
   wire lh_pop_pass;
   wire lh_pop_flush;
   wire lh_rd;
@@ -250,17 +250,18 @@ module pk_plx_asc #(
   wire [PLX_LE_W-1:0] lst_rdata0;
   wire [PLX_LE_W-1:0] lst_rdata1;
 
-  // The reader loads the new list as soon as the pass ends, so that the next
-  // pass or flush finds its head in place.
-  assign lh_start   = pass_done;
-  assign list_count = asc_lst_wr_ptr_q + {{(PLX_OPEN_W - 1) {1'b0}}, list_wr};
+  // The reader loads the new list in the cycle after the pass ends, so that
+  // the next pass or flush finds its head in place.
+  assign lh_start = asc_lst_load_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       asc_lst_cur_q    <= 1'b0;
+      asc_lst_load_q   <= 1'b0;
       asc_lst_cnt_q    <= {PLX_OPEN_W{1'b0}};
       asc_lst_wr_ptr_q <= {PLX_OPEN_W{1'b0}};
     end else begin
+      asc_lst_load_q <= pass_done;
       if (pass_start) begin
         asc_lst_wr_ptr_q <= {PLX_OPEN_W{1'b0}};
       end else if (list_wr) begin
@@ -268,7 +269,7 @@ module pk_plx_asc #(
       end
       if (pass_done) begin
         asc_lst_cur_q <= !asc_lst_cur_q;
-        asc_lst_cnt_q <= list_count;
+        asc_lst_cnt_q <= asc_lst_wr_ptr_q + {{(PLX_OPEN_W - 1) {1'b0}}, list_wr};
       end else if (flush_last) begin
         asc_lst_cnt_q <= {PLX_OPEN_W{1'b0}};
       end
@@ -276,13 +277,14 @@ module pk_plx_asc #(
   end
 
   pk_plx_asc_rdq #(
-      .DEPTH(PLX_LIST_DEPTH),
-      .WIDTH(PLX_LE_W)
+      .DEPTH     (PLX_LIST_DEPTH),
+      .WIDTH     (PLX_LE_W),
+      .FIRST_READ(1)
   ) u_list_rdq (
       .clk       (clk),
       .rst_n     (rst_n),
       .start     (lh_start),
-      .count     (list_count),
+      .count     (asc_lst_cnt_q),
       .pop       (lh_pop_pass || lh_pop_flush),
       .head_valid(lh_valid),
       .head_data (lh_entry),

@@ -141,32 +141,32 @@ module pk_plx_asc_pass #(
   output reg [PLX_ID_W-1:0] cls_id_s3;
   output reg [PLX_PFLAGS_W-1:0] cls_flags_s3;
   output reg free_s3;
-  output reg [PLX_ID_W-1:0] free_id_s3;
+  output wire [PLX_ID_W-1:0] free_id_s3;
   output reg mem_s3;
   output reg mem_first_s3;
-  output reg [PLX_SW_W-1:0] mem_x_s3;
-  output reg mem_neg_s3;
-  output reg [MAG_W-1:0] mem_mag_s3;
-  output reg [PLX_SWA_W-1:0] mem_swa_s3;
+  output wire [PLX_SW_W-1:0] mem_x_s3;
+  output wire mem_neg_s3;
+  output wire [MAG_W-1:0] mem_mag_s3;
+  output wire [PLX_SWA_W-1:0] mem_swa_s3;
   output reg fin_s3;
   output reg [1:0] fin_type_s3;
   output reg fin_trunc_s3;
-  output reg [PLX_ST_W-1:0] fin_entry_s3;
-  output reg [PLX_ID_W-1:0] fin_id_s3;
-  output reg [PLX_RNG_W-1:0] fin_lo_s3;
-  output reg [PLX_RNG_W-1:0] fin_hi_s3;
-  output reg [PLX_AGE_W-1:0] fin_age_s3;
-  output reg fin_lazy_s3;
-  output reg fin_neg_s3;
-  output reg [MAG_W-1:0] fin_mag_s3;
-  output reg [PLX_CNT_W-1:0] fin_rn_s3;
-  output reg [RSW_W-1:0] fin_rsw_s3;
-  output reg [PLX_SWR_W-1:0] fin_rswr_s3;
-  output reg [PLX_RNG_W-1:0] fin_rlo_s3;
-  output reg [PLX_RNG_W-1:0] fin_rhi_s3;
-  output reg [PLX_LVL_W-1:0] fin_rq_s3;
-  output reg [PLX_RNG_W-1:0] fin_rqr_s3;
-  output reg [PLX_PFLAGS_W-1:0] fin_rflags_s3;
+  output wire [PLX_ST_W-1:0] fin_entry_s3;
+  output wire [PLX_ID_W-1:0] fin_id_s3;
+  output wire [PLX_RNG_W-1:0] fin_lo_s3;
+  output wire [PLX_RNG_W-1:0] fin_hi_s3;
+  output wire [PLX_AGE_W-1:0] fin_age_s3;
+  output wire fin_lazy_s3;
+  output wire fin_neg_s3;
+  output wire [MAG_W-1:0] fin_mag_s3;
+  output wire [PLX_CNT_W-1:0] fin_rn_s3;
+  output wire [RSW_W-1:0] fin_rsw_s3;
+  output wire [PLX_SWR_W-1:0] fin_rswr_s3;
+  output wire [PLX_RNG_W-1:0] fin_rlo_s3;
+  output wire [PLX_RNG_W-1:0] fin_rhi_s3;
+  output wire [PLX_LVL_W-1:0] fin_rq_s3;
+  output wire [PLX_RNG_W-1:0] fin_rqr_s3;
+  output wire [PLX_PFLAGS_W-1:0] fin_rflags_s3;
 
   // ===========================================================================
   // A0: source selection
@@ -193,6 +193,8 @@ module pk_plx_asc_pass #(
   wire asc_sel_end;
   wire asc_sel_start;
   wire asc_lh_bvalid;
+  wire asc_sel_plot;
+  wire asc_with_bnd;
 
   assign asc_lh_bvalid = lh_entry[PLX_LE_BVALID];
   assign asc_run_det = run_valid && (run_kind == KIND_RUN);
@@ -222,7 +224,14 @@ module pk_plx_asc_pass #(
   assign asc_run_ready = asc_sel_run || asc_sel_end || asc_sel_start;
   assign pass_start = asc_sel_start;
   assign pass_end = asc_sel_end;
-  assign lh_pop = asc_sel_other && !asc_other_nc && (asc_ptaken_q || !asc_lh_bvalid);
+
+  // A plot whose boundary comes before the next run and new cut takes its
+  // boundary along as one item, so the walk takes one cycle per plot.
+  assign asc_sel_plot = asc_sel_other && !asc_other_nc && !asc_ptaken_q;
+  assign asc_with_bnd = asc_lh_bvalid && (asc_run_end || (asc_key_lb < asc_key_run)) &&
+                        (!asc_nc_valid_q || (asc_key_lb < asc_key_nc));
+  assign lh_pop = asc_sel_other && !asc_other_nc &&
+                  (asc_ptaken_q || !asc_lh_bvalid || asc_with_bnd);
 
   // Registers with exclusive loads take an explicit next value with the hold
   // as its default, to keep an unknown default out of the reference of the
@@ -251,7 +260,7 @@ module pk_plx_asc_pass #(
       if (asc_sel_start) begin
         asc_ptaken_q <= 1'b0;
       end else if (asc_sel_other && !asc_other_nc) begin
-        asc_ptaken_q <= !asc_ptaken_q && asc_lh_bvalid;
+        asc_ptaken_q <= !asc_ptaken_q && asc_lh_bvalid && !asc_with_bnd;
       end
 
       if (asc_sel_start) begin
@@ -271,6 +280,7 @@ module pk_plx_asc_pass #(
   // ---------------------------------------------------------------------------
   reg asc_valid_s1;
   reg [1:0] asc_item_s1;
+  reg asc_pbnd_s1;
   reg [PLX_LE_W-1:0] asc_le_s1;
   reg [PLX_RNG_W-1:0] asc_bpos_s1;
   reg asc_bkind_s1;
@@ -293,8 +303,10 @@ module pk_plx_asc_pass #(
     if (!rst_n) begin
       asc_valid_s1 <= 1'b0;
       asc_item_s1  <= ITEM_PLOT;
+      asc_pbnd_s1  <= 1'b0;
     end else if (asc_take) begin
       asc_valid_s1 <= asc_load_s1;
+      asc_pbnd_s1  <= asc_sel_plot && asc_with_bnd;
       if (asc_sel_run) begin
         asc_item_s1 <= ITEM_RUN;
       end else if (asc_sel_end) begin
@@ -338,6 +350,10 @@ module pk_plx_asc_pass #(
   reg [PLX_ID_W-1:0] cmp_first_id_q;
   reg cmp_first_over_q;
   reg cmp_first_inc_q;
+  reg cmp_seal_q;
+  reg cmp_seal_bnd_q;
+  reg [PLX_RNG_W-1:0] cmp_seal_pos_q;
+  reg cmp_seal_kind_q;
   reg asc_bubble_q;
 
   // list entry fields
@@ -380,6 +396,12 @@ module pk_plx_asc_pass #(
   wire [PLX_PFLAGS_W-1:0] own_flags;
   wire run_first;
   wire asc_stall_s1;
+  wire ageout_raw;
+  wire with_bnd;
+  wire seal_own;
+  wire slot_bnd;
+  wire [PLX_RNG_W-1:0] slot_bpos;
+  wire slot_bkind;
 
   assign is_plot = asc_valid_s1 && (asc_item_s1 == ITEM_PLOT);
   assign is_run = asc_valid_s1 && (asc_item_s1 == ITEM_RUN);
@@ -388,14 +410,21 @@ module pk_plx_asc_pass #(
 
   assign mark = le_lazy || ((le_age == {PLX_AGE_W{1'b0}}) && prev_inc);
   assign age_sum = {{(PLX_SEQ_W + 1 - PLX_AGE_W) {1'b0}}, le_age} + {1'b0, sw_elapsed};
-  assign ageout      = is_plot && (age_sum > ({{(PLX_SEQ_W + 1 - PLX_GAP_AZ_W) {1'b0}}, cfg_gap_az} + 1'b1));
+  assign ageout_raw  = is_plot && (age_sum > ({{(PLX_SEQ_W + 1 - PLX_GAP_AZ_W) {1'b0}}, cfg_gap_az} + 1'b1));
+
+  // A component ended by a boundary that rode with its last plot is sealed
+  // until the next item finishes it. A plot that ages out behind a sealed
+  // component becomes a sealed component of its own and closes at its
+  // finish, which keeps the two closes apart and in stream order.
+  assign ageout = ageout_raw && !cmp_seal_q;
+  assign with_bnd = is_plot && asc_pbnd_s1;
   assign span = sw_seq - le_first;
   assign over = (span >= {{(PLX_SEQ_W - PLX_EXT_AZ_W) {1'b0}}, cfg_ext_az});
 
   assign reach_e = {2'b00, cmp_max_e_q} + {{(GAP_W - PLX_GAP_R_W) {1'b0}}, cfg_gap_r} + 1'b1;
   assign reach_hi = {2'b00, cmp_max_hi_q} + {{(GAP_W - PLX_GAP_R_W) {1'b0}}, cfg_gap_r} + 1'b1;
-  assign p_join = cmp_valid_q && cmp_run_q && ({2'b00, le_lo} <= reach_e);
-  assign r_join = cmp_valid_q && cmp_plot_q && ({2'b00, asc_rlo_s1} <= reach_hi);
+  assign p_join = cmp_valid_q && cmp_run_q && !cmp_seal_q && ({2'b00, le_lo} <= reach_e);
+  assign r_join = cmp_valid_q && cmp_plot_q && !cmp_seal_q && ({2'b00, asc_rlo_s1} <= reach_hi);
 
   assign start_new = (is_plot && !ageout && !p_join) || (is_run && !r_join);
   assign trigger = cmp_valid_q && (start_new || is_bnd || is_end);
@@ -404,6 +433,14 @@ module pk_plx_asc_pass #(
   assign mem_first = member && (start_new || !cmp_live_q);
   assign run_first = is_run && (!r_join || !cmp_run_q);
   assign first_close = is_run && r_join && !cmp_run_q && cmp_pend_q && cmp_first_over_q;
+
+  // The sealed boundary goes down with the finish that it waited for. A
+  // boundary item behind it belongs to its group and is dropped.
+  assign seal_own = cmp_seal_q && cmp_seal_bnd_q;
+  assign slot_bnd = (trigger && seal_own) || (is_bnd && !seal_own) ||
+                    (with_bnd && ageout && !cmp_valid_q);
+  assign slot_bpos = seal_own ? cmp_seal_pos_q : asc_bpos_s1;
+  assign slot_bkind = seal_own ? cmp_seal_kind_q : asc_bkind_s1;
 
   // at most one close per item
   assign own_close = ageout || (is_plot && p_join && over) || first_close;
@@ -499,6 +536,46 @@ module pk_plx_asc_pass #(
     end
   end
 
+  // seal of the current component
+  reg cmp_seal_nx;
+  reg cmp_seal_bnd_nx;
+  reg cmp_seal_load;
+
+  always @(*) begin
+    cmp_seal_nx = cmp_seal_q;
+    cmp_seal_bnd_nx = cmp_seal_bnd_q;
+    cmp_seal_load = 1'b0;
+    if (asc_adv_s1) begin
+      if (with_bnd && (!ageout || (cmp_valid_q && !cmp_seal_q))) begin
+        cmp_seal_nx = 1'b1;
+        cmp_seal_bnd_nx = 1'b1;
+        cmp_seal_load = 1'b1;
+      end else if (is_plot && cmp_seal_q && ageout_raw) begin
+        cmp_seal_nx = 1'b1;
+        cmp_seal_bnd_nx = 1'b0;
+      end else if (trigger || is_end) begin
+        cmp_seal_nx = 1'b0;
+        cmp_seal_bnd_nx = 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmp_seal_q      <= 1'b0;
+      cmp_seal_bnd_q  <= 1'b0;
+      cmp_seal_pos_q  <= {PLX_RNG_W{1'b0}};
+      cmp_seal_kind_q <= 1'b0;
+    end else begin
+      cmp_seal_q     <= cmp_seal_nx;
+      cmp_seal_bnd_q <= cmp_seal_bnd_nx;
+      if (cmp_seal_load) begin
+        cmp_seal_pos_q  <= asc_bpos_s1;
+        cmp_seal_kind_q <= asc_bkind_s1;
+      end
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // A2 item register
   // ---------------------------------------------------------------------------
@@ -558,7 +635,7 @@ module pk_plx_asc_pass #(
     end else begin
       asc_run_s2       <= asc_adv_s1 && is_run;
       asc_run_first_s2 <= asc_adv_s1 && run_first;
-      asc_bnd_s2       <= asc_adv_s1 && is_bnd;
+      asc_bnd_s2       <= asc_adv_s1 && slot_bnd;
       asc_end_s2       <= asc_adv_s1 && is_end;
       asc_mem_s2       <= asc_adv_s1 && member;
       asc_mem_first_s2 <= asc_adv_s1 && mem_first;
@@ -577,8 +654,8 @@ module pk_plx_asc_pass #(
     asc_hi_s2        <= le_hi;
     asc_age_s2       <= le_age;
     asc_mark_s2      <= mark;
-    asc_bpos_s2      <= asc_bpos_s1;
-    asc_bkind_s2     <= asc_bkind_s1;
+    asc_bpos_s2      <= slot_bpos;
+    asc_bkind_s2     <= slot_bkind;
     asc_rlo_s2       <= asc_rlo_s1;
     asc_rhi_s2       <= asc_rhi_s1;
     asc_rcells_s2    <= asc_rcells_s1;
@@ -590,213 +667,58 @@ module pk_plx_asc_pass #(
   end
 
   // ===========================================================================
-  // A2: merge accumulator
+  // A2 and A3: accumulators
   // ===========================================================================
-  // member fields from the store
-  wire [PLX_CNT_W-1:0] m_n;
-  wire [PLX_SW_W-1:0] m_sw;
-  wire [PLX_SWR_W-1:0] m_swr;
-  wire [PLX_SWA_W-1:0] m_swa;
-  wire [PLX_RNG_W-1:0] m_rmin;
-  wire [PLX_RNG_W-1:0] m_rmax;
-  wire [PLX_SEQ_W-1:0] m_first;
-  wire [PLX_AZ_W-1:0] m_azf;
-  wire [PLX_SEQ_W-1:0] m_last;
-  wire [PLX_AZ_W-1:0] m_azl;
-  wire [PLX_LVL_W-1:0] m_peak;
-  wire [PLX_RNG_W-1:0] m_pr;
-  wire [PLX_AZ_W-1:0] m_paz;
-  wire [PLX_TIME_W-1:0] m_ptime;
-  wire m_valley;
-  wire [PLX_LVL_W-1:0] m_vlevel;
-  wire [PLX_PFLAGS_W-1:0] m_flags;
-
-  assign m_n      = st_rdata[PLX_ST_N_LSB+:PLX_CNT_W];
-  assign m_sw     = st_rdata[PLX_ST_SW_LSB+:PLX_SW_W];
-  assign m_swr    = st_rdata[PLX_ST_SWR_LSB+:PLX_SWR_W];
-  assign m_swa    = st_rdata[PLX_ST_SWA_LSB+:PLX_SWA_W];
-  assign m_rmin   = st_rdata[PLX_ST_RMIN_LSB+:PLX_RNG_W];
-  assign m_rmax   = st_rdata[PLX_ST_RMAX_LSB+:PLX_RNG_W];
-  assign m_first  = st_rdata[PLX_ST_FIRST_LSB+:PLX_SEQ_W];
-  assign m_azf    = st_rdata[PLX_ST_AZ_FIRST_LSB+:PLX_AZ_W];
-  assign m_last   = st_rdata[PLX_ST_LAST_LSB+:PLX_SEQ_W];
-  assign m_azl    = st_rdata[PLX_ST_AZ_LAST_LSB+:PLX_AZ_W];
-  assign m_peak   = st_rdata[PLX_ST_PEAK_LSB+:PLX_LVL_W];
-  assign m_pr     = st_rdata[PLX_ST_PEAK_R_LSB+:PLX_RNG_W];
-  assign m_paz    = st_rdata[PLX_ST_PEAK_AZ_LSB+:PLX_AZ_W];
-  assign m_ptime  = st_rdata[PLX_ST_TIME_LSB+:PLX_TIME_W];
-  assign m_valley = st_rdata[PLX_ST_VALLEY];
-  assign m_vlevel = st_rdata[PLX_ST_VLEVEL_LSB+:PLX_LVL_W];
-  assign m_flags  = st_rdata[PLX_ST_FLAGS_LSB+:PLX_PFLAGS_W];
-
-  // accumulated plot
-  reg [PLX_ID_W-1:0] acc_id_q;
-  reg [PLX_RNG_W-1:0] acc_lo_q;
-  reg [PLX_RNG_W-1:0] acc_hi_q;
-  reg [PLX_AGE_W-1:0] acc_age_q;
-  reg acc_lazy_q;
-  reg [PLX_CNT_W-1:0] acc_n_q;
-  reg [PLX_SW_W-1:0] acc_sw_q;
-  reg [PLX_SWR_W-1:0] acc_swr_q;
-  reg [PLX_RNG_W-1:0] acc_rmin_q;
-  reg [PLX_RNG_W-1:0] acc_rmax_q;
-  reg [PLX_SEQ_W-1:0] acc_first_q;
-  reg [PLX_AZ_W-1:0] acc_azf_q;
-  reg [PLX_SEQ_W-1:0] acc_last_q;
-  reg [PLX_AZ_W-1:0] acc_azl_q;
-  reg [PLX_LVL_W-1:0] acc_peak_q;
-  reg [PLX_RNG_W-1:0] acc_pr_q;
-  reg [PLX_AZ_W-1:0] acc_paz_q;
-  reg [PLX_TIME_W-1:0] acc_ptime_q;
-  reg acc_valley_q;
-  reg [PLX_LVL_W-1:0] acc_vlevel_q;
-  reg [PLX_PFLAGS_W-1:0] acc_flags_q;
-
-  // merge decisions
-  wire [PLX_PFLAGS_W-1:0] mark_flag;
-  wire [PLX_SEQ_W-1:0] m_back;
-  wire [PLX_SEQ_W-1:0] acc_back;
-  wire m_earlier;
-  wire m_higher;
-  wire m_younger;
-  wire [PLX_AZ_W-1:0] m_azdiff;
-  wire [PLX_AZ_W-1:0] fin_azdiff;
-
-  assign mark_flag  = {{(PLX_PFLAGS_W - 1) {1'b0}}, asc_mark_s2} << PLX_PF_INCOMPLETE;
-  assign m_back     = sw_seq - m_first;
-  assign acc_back   = sw_seq - acc_first_q;
-  assign m_earlier  = !asc_mem_first_s2 && (m_back > acc_back);
-  assign m_higher   = (m_peak > acc_peak_q);
-  assign m_younger  = (asc_age_s2 < acc_age_q);
-  assign m_azdiff   = m_earlier ? (acc_azf_q - m_azf) : (m_azf - acc_azf_q);
-  assign fin_azdiff = sw_az - acc_azf_q;
-
-  always @(posedge clk) begin
-    if (asc_mem_s2 && asc_mem_first_s2) begin
-      acc_id_q     <= asc_id_s2;
-      acc_lo_q     <= asc_lo_s2;
-      acc_hi_q     <= asc_hi_s2;
-      acc_age_q    <= asc_age_s2;
-      acc_lazy_q   <= asc_mark_s2;
-      acc_n_q      <= m_n;
-      acc_sw_q     <= m_sw;
-      acc_swr_q    <= m_swr;
-      acc_rmin_q   <= m_rmin;
-      acc_rmax_q   <= m_rmax;
-      acc_first_q  <= m_first;
-      acc_azf_q    <= m_azf;
-      acc_last_q   <= m_last;
-      acc_azl_q    <= m_azl;
-      acc_peak_q   <= m_peak;
-      acc_pr_q     <= m_pr;
-      acc_paz_q    <= m_paz;
-      acc_ptime_q  <= m_ptime;
-      acc_valley_q <= m_valley;
-      acc_vlevel_q <= m_vlevel;
-      acc_flags_q  <= m_flags | mark_flag;
-    end else if (asc_mem_s2) begin
-      acc_n_q <= acc_n_q + m_n;
-      acc_sw_q <= acc_sw_q + m_sw;
-      acc_swr_q <= acc_swr_q + m_swr;
-      acc_flags_q <= acc_flags_q | m_flags | mark_flag |
-                     ({{(PLX_PFLAGS_W - 1) {1'b0}}, 1'b1} << PLX_PF_MERGED);
-      if (m_rmin < acc_rmin_q) begin
-        acc_rmin_q <= m_rmin;
-      end
-      if (m_rmax > acc_rmax_q) begin
-        acc_rmax_q <= m_rmax;
-      end
-      if (m_higher) begin
-        acc_id_q     <= asc_id_s2;
-        acc_peak_q   <= m_peak;
-        acc_pr_q     <= m_pr;
-        acc_paz_q    <= m_paz;
-        acc_ptime_q  <= m_ptime;
-        acc_valley_q <= m_valley;
-        acc_vlevel_q <= m_vlevel;
-      end
-      if (m_earlier) begin
-        acc_first_q <= m_first;
-        acc_azf_q   <= m_azf;
-      end
-      if (m_younger) begin
-        acc_age_q  <= asc_age_s2;
-        acc_last_q <= m_last;
-        acc_azl_q  <= m_azl;
-      end
-    end
-  end
+  pk_plx_asc_acc #(
+      .PLOT_MAX(PLOT_MAX)
+  ) u_acc (
+      .clk             (clk),
+      .sw_seq          (sw_seq),
+      .sw_az           (sw_az),
+      .st_rdata        (st_rdata),
+      .asc_mem_s2      (asc_mem_s2),
+      .asc_mem_first_s2(asc_mem_first_s2),
+      .asc_id_s2       (asc_id_s2),
+      .asc_lo_s2       (asc_lo_s2),
+      .asc_hi_s2       (asc_hi_s2),
+      .asc_age_s2      (asc_age_s2),
+      .asc_mark_s2     (asc_mark_s2),
+      .asc_run_s2      (asc_run_s2),
+      .asc_run_first_s2(asc_run_first_s2),
+      .asc_rlo_s2      (asc_rlo_s2),
+      .asc_rhi_s2      (asc_rhi_s2),
+      .asc_rcells_s2   (asc_rcells_s2),
+      .asc_rsw_s2      (asc_rsw_s2),
+      .asc_rswr_s2     (asc_rswr_s2),
+      .asc_rpeak_s2    (asc_rpeak_s2),
+      .asc_rpr_s2      (asc_rpr_s2),
+      .asc_rflags_s2   (asc_rflags_s2),
+      .free_id_s3      (free_id_s3),
+      .mem_x_s3        (mem_x_s3),
+      .mem_neg_s3      (mem_neg_s3),
+      .mem_mag_s3      (mem_mag_s3),
+      .mem_swa_s3      (mem_swa_s3),
+      .fin_entry_s3    (fin_entry_s3),
+      .fin_id_s3       (fin_id_s3),
+      .fin_lo_s3       (fin_lo_s3),
+      .fin_hi_s3       (fin_hi_s3),
+      .fin_age_s3      (fin_age_s3),
+      .fin_lazy_s3     (fin_lazy_s3),
+      .fin_neg_s3      (fin_neg_s3),
+      .fin_mag_s3      (fin_mag_s3),
+      .fin_rn_s3       (fin_rn_s3),
+      .fin_rsw_s3      (fin_rsw_s3),
+      .fin_rswr_s3     (fin_rswr_s3),
+      .fin_rlo_s3      (fin_rlo_s3),
+      .fin_rhi_s3      (fin_rhi_s3),
+      .fin_rq_s3       (fin_rq_s3),
+      .fin_rqr_s3      (fin_rqr_s3),
+      .fin_rflags_s3   (fin_rflags_s3)
+  );
 
   // ---------------------------------------------------------------------------
-  // A2: run accumulator
+  // A3 register: slot events
   // ---------------------------------------------------------------------------
-  reg [PLX_CNT_W-1:0] racc_n_q;
-  reg [RSW_W-1:0] racc_sw_q;
-  reg [PLX_SWR_W-1:0] racc_swr_q;
-  reg [PLX_RNG_W-1:0] racc_lo_q;
-  reg [PLX_RNG_W-1:0] racc_hi_q;
-  reg [PLX_LVL_W-1:0] racc_q_q;
-  reg [PLX_RNG_W-1:0] racc_qr_q;
-  reg [PLX_PFLAGS_W-1:0] racc_flags_q;
-
-  wire [PLX_CNT_W-1:0] run_n_ext;
-  wire [RSW_W-1:0] run_sw_ext;
-  wire [PLX_SWR_W-1:0] run_swr_ext;
-
-  assign run_n_ext   = {{(PLX_CNT_W - PLX_RUN_CNT_W) {1'b0}}, asc_rcells_s2};
-  assign run_sw_ext  = {{(RSW_W - PLX_RUN_SW_W) {1'b0}}, asc_rsw_s2};
-  assign run_swr_ext = {{(PLX_SWR_W - PLX_RUN_SWR_W) {1'b0}}, asc_rswr_s2};
-
-  always @(posedge clk) begin
-    if (asc_run_s2 && asc_run_first_s2) begin
-      racc_n_q     <= run_n_ext;
-      racc_sw_q    <= run_sw_ext;
-      racc_swr_q   <= run_swr_ext;
-      racc_lo_q    <= asc_rlo_s2;
-      racc_hi_q    <= asc_rhi_s2;
-      racc_q_q     <= asc_rpeak_s2;
-      racc_qr_q    <= asc_rpr_s2;
-      racc_flags_q <= asc_rflags_s2;
-    end else if (asc_run_s2) begin
-      racc_n_q     <= racc_n_q + run_n_ext;
-      racc_sw_q    <= racc_sw_q + run_sw_ext;
-      racc_swr_q   <= racc_swr_q + run_swr_ext;
-      racc_flags_q <= racc_flags_q | asc_rflags_s2;
-      if (asc_rhi_s2 > racc_hi_q) begin
-        racc_hi_q <= asc_rhi_s2;
-      end
-      if (asc_rpeak_s2 > racc_q_q) begin
-        racc_q_q  <= asc_rpeak_s2;
-        racc_qr_q <= asc_rpr_s2;
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // A3 register: slot events, member product operands, finish snapshot
-  // ---------------------------------------------------------------------------
-  wire [PLX_ST_W-1:0] acc_entry;
-
-  assign acc_entry = {
-    acc_flags_q,
-    acc_vlevel_q,
-    acc_valley_q,
-    acc_ptime_q,
-    acc_paz_q,
-    acc_pr_q,
-    acc_peak_q,
-    acc_azl_q,
-    acc_last_q,
-    acc_azf_q,
-    acc_first_q,
-    acc_rmax_q,
-    acc_rmin_q,
-    {PLX_SWA_W{1'b0}},
-    acc_swr_q,
-    acc_sw_q,
-    acc_n_q
-  };
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bnd_s3       <= 1'b0;
@@ -822,32 +744,10 @@ module pk_plx_asc_pass #(
   end
 
   always @(posedge clk) begin
-    bnd_pos_s3 <= asc_bpos_s2;
-    bnd_kind_s3 <= asc_bkind_s2;
-    cls_id_s3 <= asc_cls_id_s2;
+    bnd_pos_s3   <= asc_bpos_s2;
+    bnd_kind_s3  <= asc_bkind_s2;
+    cls_id_s3    <= asc_cls_id_s2;
     cls_flags_s3 <= asc_cls_flags_s2;
-    free_id_s3 <= m_higher ? acc_id_q : asc_id_s2;
-    mem_x_s3 <= m_earlier ? acc_sw_q : m_sw;
-    mem_neg_s3 <= !asc_mem_first_s2 && m_azdiff[PLX_AZ_W-1];
-    mem_mag_s3    <= asc_mem_first_s2 ? {MAG_W{1'b0}} :
-                     m_azdiff[PLX_AZ_W-1] ? ({1'b0, ~m_azdiff} + 1'b1) : {1'b0, m_azdiff};
-    mem_swa_s3 <= m_swa;
-    fin_entry_s3 <= acc_entry;
-    fin_id_s3 <= acc_id_q;
-    fin_lo_s3 <= acc_lo_q;
-    fin_hi_s3 <= acc_hi_q;
-    fin_age_s3 <= acc_age_q;
-    fin_lazy_s3 <= acc_lazy_q;
-    fin_neg_s3 <= fin_azdiff[PLX_AZ_W-1];
-    fin_mag_s3 <= fin_azdiff[PLX_AZ_W-1] ? ({1'b0, ~fin_azdiff} + 1'b1) : {1'b0, fin_azdiff};
-    fin_rn_s3 <= racc_n_q;
-    fin_rsw_s3 <= racc_sw_q;
-    fin_rswr_s3 <= racc_swr_q;
-    fin_rlo_s3 <= racc_lo_q;
-    fin_rhi_s3 <= racc_hi_q;
-    fin_rq_s3 <= racc_q_q;
-    fin_rqr_s3 <= racc_qr_q;
-    fin_rflags_s3 <= racc_flags_q;
   end
 
 endmodule

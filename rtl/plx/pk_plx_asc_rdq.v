@@ -3,8 +3,9 @@
 // =============================================================================
 
 module pk_plx_asc_rdq #(
-    parameter DEPTH = 256,
-    parameter WIDTH = 69
+    parameter DEPTH      = 256,
+    parameter WIDTH      = 69,
+    parameter FIRST_READ = 0
 ) (
     clk,
     rst_n,
@@ -49,14 +50,17 @@ module pk_plx_asc_rdq #(
   wire [1:0] rdq_held;
   wire rdq_pop;
   wire rdq_more;
+  wire rdq_first;
 
   assign rdq_pop  = pop && (rdq_cnt_q != 2'd0);
   assign rdq_more = (rdq_ptr_q != rdq_end_q);
   assign rdq_held = rdq_cnt_q + {1'b0, rdq_inflight_q};
 
   // Keep at most two entries held or in flight, so one pop per cycle is served.
-  assign ram_rd   = !start && rdq_more && ((rdq_held < 2'd2) || rdq_pop);
-  assign ram_addr = rdq_ptr_q[ADDR_W-1:0];
+  // With FIRST_READ the first word is read in the cycle of the start.
+  assign rdq_first = (FIRST_READ != 0) && start && (count != {CNT_W{1'b0}});
+  assign ram_rd    = rdq_first || (!start && rdq_more && ((rdq_held < 2'd2) || rdq_pop));
+  assign ram_addr  = ((FIRST_READ != 0) && start) ? {ADDR_W{1'b0}} : rdq_ptr_q[ADDR_W-1:0];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -64,9 +68,9 @@ module pk_plx_asc_rdq #(
       rdq_end_q      <= {CNT_W{1'b0}};
       rdq_inflight_q <= 1'b0;
     end else if (start) begin
-      rdq_ptr_q      <= {CNT_W{1'b0}};
+      rdq_ptr_q      <= {{(CNT_W - 1) {1'b0}}, rdq_first};
       rdq_end_q      <= count;
-      rdq_inflight_q <= 1'b0;
+      rdq_inflight_q <= rdq_first;
     end else begin
       rdq_inflight_q <= ram_rd;
       if (ram_rd) begin

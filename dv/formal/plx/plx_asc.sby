@@ -34,13 +34,13 @@ aig: abc bmc3
 cov: smtbmc yices
 
 [script]
-ids_bmc:    read_slang -I . --top pk_plx_asc_formal -G PLOT_MAX=4 -G PART=0 -G RANGE_ENDS=1 pk_ram_sp_model.v pk_ram_sp.v pk_mul2.v pk_plx_asc_rdq.v pk_plx_asc_ids.v pk_plx_asc_pass.v pk_plx_asc_end.v pk_plx_asc.v pk_plx_asc_formal.sv
-lists_bmc:  read_slang -I . --top pk_plx_asc_formal -G PLOT_MAX=4 -G PART=1 -G RANGE_ENDS=1 pk_ram_sp_model.v pk_ram_sp.v pk_mul2.v pk_plx_asc_rdq.v pk_plx_asc_ids.v pk_plx_asc_pass.v pk_plx_asc_end.v pk_plx_asc.v pk_plx_asc_formal.sv
-budget_bmc: read_slang -I . --top pk_plx_asc_formal -G PLOT_MAX=2 -G PART=0 -G RANGE_ENDS=1 pk_ram_sp_model.v pk_ram_sp.v pk_mul2.v pk_plx_asc_rdq.v pk_plx_asc_ids.v pk_plx_asc_pass.v pk_plx_asc_end.v pk_plx_asc.v pk_plx_asc_formal.sv
-ids8_bmc:   read_slang -I . --top pk_plx_asc_formal -G PLOT_MAX=8 -G PART=0 pk_ram_sp_model.v pk_ram_sp.v pk_mul2.v pk_plx_asc_rdq.v pk_plx_asc_ids.v pk_plx_asc_pass.v pk_plx_asc_end.v pk_plx_asc.v pk_plx_asc_formal.sv
-lists8_bmc: read_slang -I . --top pk_plx_asc_formal -G PLOT_MAX=8 -G PART=1 pk_ram_sp_model.v pk_ram_sp.v pk_mul2.v pk_plx_asc_rdq.v pk_plx_asc_ids.v pk_plx_asc_pass.v pk_plx_asc_end.v pk_plx_asc.v pk_plx_asc_formal.sv
-cells_bmc:  read_slang -I . --top pk_plx_asc_formal -G PLOT_MAX=8 -G PART=2 pk_ram_sp_model.v pk_ram_sp.v pk_mul2.v pk_plx_asc_rdq.v pk_plx_asc_ids.v pk_plx_asc_pass.v pk_plx_asc_end.v pk_plx_asc.v pk_plx_asc_formal.sv
-pass_cover: read_slang -I . --top pk_plx_asc_formal -G PLOT_MAX=4 -G PART=0 -G RANGE_ENDS=1 pk_ram_sp_model.v pk_ram_sp.v pk_mul2.v pk_plx_asc_rdq.v pk_plx_asc_ids.v pk_plx_asc_pass.v pk_plx_asc_end.v pk_plx_asc.v pk_plx_asc_formal.sv
+ids_bmc:    read_slang -I . --top pk_plx_asc_formal -G PLOT_MAX=4 -G PART=0 -G RANGE_ENDS=1 pk_ram_sp_model.v pk_ram_sp.v pk_mul2.v pk_plx_asc_rdq.v pk_plx_asc_ids.v pk_plx_asc_acc.v pk_plx_asc_pass.v pk_plx_asc_end.v pk_plx_asc.v pk_plx_asc_formal.sv
+lists_bmc:  read_slang -I . --top pk_plx_asc_formal -G PLOT_MAX=4 -G PART=1 -G RANGE_ENDS=1 pk_ram_sp_model.v pk_ram_sp.v pk_mul2.v pk_plx_asc_rdq.v pk_plx_asc_ids.v pk_plx_asc_acc.v pk_plx_asc_pass.v pk_plx_asc_end.v pk_plx_asc.v pk_plx_asc_formal.sv
+budget_bmc: read_slang -I . --top pk_plx_asc_formal -G PLOT_MAX=2 -G PART=0 -G RANGE_ENDS=1 pk_ram_sp_model.v pk_ram_sp.v pk_mul2.v pk_plx_asc_rdq.v pk_plx_asc_ids.v pk_plx_asc_acc.v pk_plx_asc_pass.v pk_plx_asc_end.v pk_plx_asc.v pk_plx_asc_formal.sv
+ids8_bmc:   read_slang -I . --top pk_plx_asc_formal -G PLOT_MAX=8 -G PART=0 pk_ram_sp_model.v pk_ram_sp.v pk_mul2.v pk_plx_asc_rdq.v pk_plx_asc_ids.v pk_plx_asc_acc.v pk_plx_asc_pass.v pk_plx_asc_end.v pk_plx_asc.v pk_plx_asc_formal.sv
+lists8_bmc: read_slang -I . --top pk_plx_asc_formal -G PLOT_MAX=8 -G PART=1 pk_ram_sp_model.v pk_ram_sp.v pk_mul2.v pk_plx_asc_rdq.v pk_plx_asc_ids.v pk_plx_asc_acc.v pk_plx_asc_pass.v pk_plx_asc_end.v pk_plx_asc.v pk_plx_asc_formal.sv
+cells_bmc:  read_slang -I . --top pk_plx_asc_formal -G PLOT_MAX=8 -G PART=2 pk_ram_sp_model.v pk_ram_sp.v pk_mul2.v pk_plx_asc_rdq.v pk_plx_asc_ids.v pk_plx_asc_acc.v pk_plx_asc_pass.v pk_plx_asc_end.v pk_plx_asc.v pk_plx_asc_formal.sv
+pass_cover: read_slang -I . --top pk_plx_asc_formal -G PLOT_MAX=4 -G PART=0 -G RANGE_ENDS=1 pk_ram_sp_model.v pk_ram_sp.v pk_mul2.v pk_plx_asc_rdq.v pk_plx_asc_ids.v pk_plx_asc_acc.v pk_plx_asc_pass.v pk_plx_asc_end.v pk_plx_asc.v pk_plx_asc_formal.sv
 prep -top pk_plx_asc_formal
 flatten
 cutpoint pk_plx_asc_formal/w:u_asc.st_rdata
@@ -61,6 +61,7 @@ rtl/common/pk_ram_sp.v
 rtl/common/pk_mul2.v
 rtl/plx/pk_plx_asc_rdq.v
 rtl/plx/pk_plx_asc_ids.v
+rtl/plx/pk_plx_asc_acc.v
 rtl/plx/pk_plx_asc_pass.v
 rtl/plx/pk_plx_asc_end.v
 rtl/plx/pk_plx_asc.v

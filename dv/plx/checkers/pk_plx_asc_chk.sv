@@ -78,10 +78,6 @@ module pk_plx_asc_chk #(
   assert property (pk_plx_asc.in_flush |-> pk_plx_asc.lh_valid || pk_plx_asc.lh_done)
   else $error("flush started before the list head was loaded");
 
-  a_pass_head :
-  assert property (pk_plx_asc.pass_start |-> pk_plx_asc.lh_valid || pk_plx_asc.lh_done)
-  else $error("pass started before the list head was loaded");
-
   a_flush_one :
   assert property (pk_plx_asc.flush_walk |-> pk_plx_asc.lh_pop_flush || pk_plx_asc.flush_last)
   else $error("flush cycle without a close");
@@ -139,6 +135,26 @@ module pk_plx_asc_chk #(
   a_pass_active :
   assert property (pk_plx_asc.u_pass.asc_active_q |-> pk_plx_asc.asc_busy_q)
   else $error("pass selection active outside a pass");
+
+  a_seal_valid :
+  assert property (pk_plx_asc.u_pass.cmp_seal_q |-> pk_plx_asc.u_pass.cmp_valid_q)
+  else $error("sealed component without a component");
+
+  a_seal_idle :
+  assert property (!pk_plx_asc.asc_busy_q |-> !pk_plx_asc.u_pass.cmp_seal_q)
+  else $error("component still sealed outside a pass");
+
+  a_one_close_slot :
+  assert property (pk_plx_asc.u_pass.asc_adv_s1 && pk_plx_asc.u_pass.trigger |->
+                   !pk_plx_asc.u_pass.own_close)
+  else $error("finish and own close in one slot");
+
+  c_plot_with_bnd :
+  cover property (pk_plx_asc.u_pass.asc_adv_s1 && pk_plx_asc.u_pass.with_bnd);
+
+  c_seal_ageout :
+  cover property (pk_plx_asc.u_pass.asc_adv_s1 && pk_plx_asc.u_pass.is_plot &&
+                  pk_plx_asc.u_pass.cmp_seal_q && pk_plx_asc.u_pass.ageout_raw);
 
   a_pipe_empty :
   assert property (!pk_plx_asc.asc_busy_q |-> chk_pipe_empty)
