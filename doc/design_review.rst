@@ -420,9 +420,12 @@ and the sum of w r over one run at most 6.63 x 10^10 against 2^36. The range
 dividend 32 SWR + SW fits in 52 bits, and both quotients fit their 16 and
 20 bits.
 
-The walk of a list entry with a live boundary takes two cycles, so the
-hold of the input was later raised to 3 PLOT_MAX + 32 cycles (800 at
-PLOT_MAX = 256), and PLX_IN_DEPTH at PLOT_MAX = 128 went from 64 to 128
-records. The depth at PLOT_MAX = 256 is unchanged. The case
-``plx_spec_walk_hold`` holds the input behind a walk of 128 plots with 127
-live boundaries and a flush, and ``s_axis_tready`` stays high.
+The walk of a list entry with a live boundary first took two cycles, and
+the hold of the input was raised to 3 PLOT_MAX + 32 cycles, which doubled
+PLX_IN_DEPTH at PLOT_MAX = 128. The association now takes a plot and its
+boundary as one item and loads the list head when a pass ends, so the walk
+and the flush each take one cycle per plot, the hold is back at
+2 PLOT_MAX + 32 cycles and PLX_IN_DEPTH at PLOT_MAX = 128 is 64 records
+again. The case ``plx_spec_walk_hold`` holds the input behind a walk of 128
+plots with 127 live boundaries and a flush, and ``s_axis_tready`` stays
+high.

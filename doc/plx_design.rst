@@ -136,20 +136,22 @@ The run builder takes one detection per cycle and pops one boundary per
 cycle when the head boundary lies below the detection. After START it waits
 for the new boundary head, which takes two cycles and is counted in
 PLX_PASS_LAT. The pass takes one stream item per cycle. A plot and the
-live boundary above it are two items, taken in consecutive cycles, because
-the boundary ends the plot's component and the finish stages close one
-component per cycle. A run and its new cut form one item. Store accesses of
-the pass add one cycle for each plot that joins a component with a run and
-one for each store write, and these are paced by the runs.
+live boundary above it form one item when no run or new cut lies between
+them, as on the walk after the last run, and two items otherwise. A run and
+its new cut form one item. Store accesses of the pass add one cycle for each
+plot that joins a component with a run and one for each store write, and
+these are paced by the runs.
 
 The input is held while a pass ends and a flush runs. After the last record
-of a sweep, the pass walks the rest of the old list in at most 2 PLOT_MAX
-cycles, two for every plot with a live boundary above it, and a flush walks
-the new list in one cycle per plot, at most PLOT_MAX more, within
-PLX_PASS_LAT cycles of pipeline. A hold therefore lasts at most
-PLX_IN_HOLD = 3 PLOT_MAX + PLX_PASS_LAT cycles (800 at PLOT_MAX = 256), in
-which ``pk_cfar`` can send at most 20 + 800 / 8 + 1 = 121 records.
-PLX_IN_DEPTH is that figure rounded up to a power of two. Per sweep the work
+of a sweep, the pass walks the rest of the old list in one cycle per plot,
+at most PLOT_MAX cycles, and a flush walks the new list in one cycle per
+plot, at most PLOT_MAX more, within PLX_PASS_LAT cycles of pipeline. A hold
+therefore lasts at most PLX_IN_HOLD = 2 PLOT_MAX + PLX_PASS_LAT cycles (544
+at PLOT_MAX = 256), in which ``pk_cfar`` can send at most
+20 + 544 / 8 + 1 = 89 records. PLX_IN_DEPTH is that figure rounded up to a
+power of two, as the interface specification, Section 3.5, lists it. The
+list reader loads the head of the new list as soon as a pass ends, so a
+flush closes its first plot in its first cycle. Per sweep the work
 is bounded by the sweep's length as well, because open plots hold disjoint
 intervals, so the FIFO drains within every sweep of ``pk_cfar`` from 64 to
 4,096 cells.
@@ -304,8 +306,9 @@ The association unit runs the pass of the interface specification, Section
 4, one stream item per cycle. On START it swaps the list banks and the
 boundary queue banks and latches the sweep fields. On END it walks the rest
 of the old list, writes the last held entry and pulses ``asc_pass_done``. On
-``in_flush`` it walks the list, pushes every plot to the close queue with
-FLUSHED, empties the list and pulses ``asc_flush_done``. The qualification
+``in_flush`` it walks the list from that cycle, pushes one plot per cycle to
+the close queue with FLUSHED, empties the list and pulses
+``asc_flush_done`` in the cycle after the last push. The qualification
 values pushed with a close are those of the sweep of the pass, held on
 ``in_cfg_*`` until the next START, so a flush pushes those of the last sweep
 that started before it. The ports are listed in the table below.
@@ -352,6 +355,15 @@ only its lowest boundary, and a boundary that arrives before any entry is
 written above the group joins it and is dropped. The truncated flag, set by
 any extent close of the component, is ORed into the merged plot and into a
 plot that the runs start when the component ends.
+
+A plot whose live boundary comes before the next run and new cut is taken
+together with that boundary. The boundary ends the plot's component, but its
+finish waits for the next item, because one slot carries at most one finish.
+The component is sealed meanwhile, so that nothing joins it, and the boundary
+goes down in the slot of that finish. A plot that would age out behind a
+sealed component instead forms a sealed component of its own, which closes
+at its finish. Its close thus follows that of the sealed component in the
+next slot, because one slot carries at most one close.
 
 The pass schedule is given in the table below, by stage.
 

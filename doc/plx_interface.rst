@@ -182,16 +182,16 @@ again once a record has been taken. A source faster than ``pk_cfar`` can
 therefore send PLX_IN_DEPTH + 4 records ahead of the extractor without a
 stall.
 
-==========  ============
-PLOT_MAX    PLX_IN_DEPTH
-==========  ============
-8, 16       32
-32, 64      64
-128, 256    128
-512         256
-1,024       512
-2,048       1,024
-==========  ============
+============  ============
+PLOT_MAX      PLX_IN_DEPTH
+============  ============
+8, 16         32
+32, 64, 128   64
+256           128
+512           256
+1,024         512
+2,048         1,024
+============  ============
 
 4 Plot formation
 ================

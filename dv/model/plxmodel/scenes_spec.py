@@ -115,8 +115,8 @@ def plx_spec_walk_hold(seed=SEEDS["plx_spec_walk_hold"], plot_max=128, burst=120
     """A pk_cfar-like burst behind a pass and a flush over PLOT_MAX split plots.
 
     One run with a valley every 4 cells opens PLOT_MAX plots with a live
-    boundary between each pair, so the walk of the empty sweep after it
-    takes two cycles a plot. A FLUSH written during that pass follows it.
+    boundary between each pair, which the walk of the empty sweep after it
+    takes along with their plots. A FLUSH written during that pass follows it.
     The next sweep's records arrive as pk_cfar sends them, 20 back to back
     and then one every 8 cycles, and s_axis_tready must stay high.
     """
