@@ -243,16 +243,22 @@ test-plx-case:
 # -----------------------------------------------------------------------------
 # Pass and flush time against pk_cfar
 # -----------------------------------------------------------------------------
-# make perf-plx [PLX_PERF_SIM=sim|verilator]
+# make perf-plx [PLX_PERF_SIM=sim|verilator] [PLX_PERF_SIZES="128 256"]
 # A measurement like timing, so it is not part of check. pk_cfar feeds the
-# extractor in the chain at each length, FLUSH is written after every few
-# summaries, and the monitor bound into pk_plx_in logs every pass and flush.
+# extractor in the chain, FLUSH is written after every few summaries, and the
+# monitor bound into pk_plx_in logs every pass and flush. Each case runs at
+# every PLOT_MAX of PLX_PERF_SIZES. The cases 64 and 4096 are dense sweeps of
+# that length. The walk case opens a plot on every fourth cell, each with a
+# live boundary above it, and follows them with an empty sweep and a flush.
 # The hold after the last item of a sweep (pass end and any flush after it)
-# must stay within 2 PLOT_MAX + PLX_PASS_LAT cycles, which the monitor takes
-# from the RTL, the input FIFO must empty during every pass, and
-# s_axis_tready must never fall while tvalid is high. The run also has to
-# pass the chained testbench and the model's check.
-PLX_PERF_LENGTHS ?= 64 4096
+# must stay within PLX_IN_HOLD = 2 PLOT_MAX + PLX_PASS_LAT cycles, which the
+# monitor takes from the RTL, a flush must take at most PLOT_MAX cycles, the
+# input FIFO must empty during every pass, and s_axis_tready must never fall
+# while tvalid is high. The run also has to pass the chained testbench and
+# the model's check. The walk figure is the longest time from the last item
+# of a sweep to the end of its pass.
+PLX_PERF_CASES   ?= 64 4096 walk
+PLX_PERF_SIZES   ?= 128 256
 PLX_PERF_SIM     ?= sim
 PLX_PERF_GEN     := dv/model/gen_plx_perf.py
 PLX_PERF_MON     := $(PLX_TB_DIR)/pk_plx_perf_mon.sv
@@ -270,41 +276,45 @@ $(PLX_PERF_DIR)/cases/%.stamp: $(PLX_PERF_GEN) $(PLX_MODEL)
 	$(PYTHON) $(PLX_PERF_GEN) $* $(PLX_PERF_DIR)/cases/$* --seed $(PLX_SEED)
 	touch $@
 
-$(PLX_OUT)/vl_perf/Vtb_chain: $(PLX_CHAIN_SOURCES) $(PLX_PERF_MON)
+$(PLX_OUT)/vl_perf_p%/Vtb_chain: $(PLX_CHAIN_SOURCES) $(PLX_PERF_MON)
 	@mkdir -p $(PLX_OUT)
-	$(PLX_VERILATOR) $(PLX_VLT_WAIVE) -Wno-MODDUP -Mdir $(PLX_OUT)/vl_perf $(PLX_EXTRA) $(plx_perf_list) \
-	    --top-module tb_chain --x-assign unique --x-initial unique -o Vtb_chain \
-	    >$(PLX_OUT)/vl_perf.log 2>&1 || { tail -n 20 $(PLX_OUT)/vl_perf.log; exit 1; }
+	$(PLX_VERILATOR) $(PLX_VLT_WAIVE) -Wno-MODDUP -Mdir $(PLX_OUT)/vl_perf_p$* $(PLX_EXTRA) $(plx_perf_list) \
+	    --top-module tb_chain -GPLOT_MAX=$* --x-assign unique --x-initial unique -o Vtb_chain \
+	    >$(PLX_OUT)/vl_perf_p$*.log 2>&1 || { tail -n 20 $(PLX_OUT)/vl_perf_p$*.log; exit 1; }
 
 # PLX_PERF_LOG replaces the run's log, to check the judgement on an edited one.
-perf-plx: $(foreach l,$(PLX_PERF_LENGTHS),$(PLX_PERF_DIR)/cases/$(l).stamp) \
-          $(if $(filter verilator,$(PLX_PERF_SIM)),$(PLX_OUT)/vl_perf/Vtb_chain)
+perf-plx: $(foreach c,$(PLX_PERF_CASES),$(PLX_PERF_DIR)/cases/$(c).stamp) \
+          $(if $(filter verilator,$(PLX_PERF_SIM)),$(foreach p,$(PLX_PERF_SIZES),$(PLX_OUT)/vl_perf_p$(p)/Vtb_chain))
 	$(if $(filter sim,$(PLX_PERF_SIM)),$(if $(sim_run),,$(error sim_run is not defined, include the tools make file)))
 	@failed=0; \
-	for l in $(PLX_PERF_LENGTHS); do \
-	    dir=$(PLX_PERF_DIR)/cases/$$l; log=$(PLX_PERF_DIR)/$(PLX_PERF_SIM)_$$l.log; \
+	for p in $(PLX_PERF_SIZES); do \
+	for c in $(PLX_PERF_CASES); do \
+	    dir=$(PLX_PERF_DIR)/cases/$$c; log=$(PLX_PERF_DIR)/$(PLX_PERF_SIM)_p$${p}_$$c.log; \
+	    beats=$(PLX_PERF_DIR)/p$${p}_$$c.beats; verdict=$(PLX_PERF_DIR)/p$${p}_$$c.verdict; \
 	    every=$$(awk '$$1 == "flush_every" { print $$2 }' $$dir/params.txt); \
 	    sweeps=$$(awk '$$1 == "sweeps" { print $$2 }' $$dir/params.txt); \
-	    plus="+case=$$dir +seed=$(PLX_SEED) +test=chain +flush_every=$$every +chain_log=$(PLX_PERF_DIR)/$$l.beats"; \
+	    cells=$$(awk '$$1 == "cells" { print $$2 }' $$dir/params.txt); \
+	    plus="+case=$$dir +seed=$(PLX_SEED) +test=chain +flush_every=$$every +chain_log=$$beats"; \
 	    if [ "$(PLX_PERF_SIM)" = verilator ]; then \
-	        cmd="$(PLX_OUT)/vl_perf/Vtb_chain $$plus +verilator+seed+$(PLX_SEED) +verilator+error+limit+20"; \
+	        cmd="$(PLX_OUT)/vl_perf_p$$p/Vtb_chain $$plus +verilator+seed+$(PLX_SEED) +verilator+error+limit+20"; \
 	    else \
-	        cmd="$(call sim_run,$(PLX_EXTRA) $(plx_perf_list),tb_chain,$(PLX_SEED),$$plus)"; \
+	        cmd="$(call sim_run,$(PLX_EXTRA) $(plx_perf_list) -GPLOT_MAX=$$p,tb_chain,$(PLX_SEED),$$plus)"; \
 	    fi; \
-	    cmd="$$cmd && $(PYTHON) $(PLX_TB_DIR)/chain_check.py $(PLX_PERF_DIR)/$$l.beats"; \
+	    cmd="$$cmd && $(PYTHON) $(PLX_TB_DIR)/chain_check.py --plot-max $$p $$beats"; \
 	    if [ -z "$(PLX_PERF_LOG)" ]; then \
-	        $(PLX_RUN) $$log sh -c "$$cmd" >$(PLX_PERF_DIR)/$$l.verdict 2>&1 \
-	            || { echo "perf-plx: L=$$l run failed"; sed 's/^/    /' $(PLX_PERF_DIR)/$$l.verdict; failed=1; }; \
+	        $(PLX_RUN) $$log sh -c "$$cmd" >$$verdict 2>&1 \
+	            || { echo "perf-plx: PLOT_MAX=$$p $$c run failed"; sed 's/^/    /' $$verdict; failed=1; }; \
 	    else \
 	        log=$(PLX_PERF_LOG); \
 	    fi; \
-	    awk -v cells=$$l -v sweeps=$$sweeps -v every=$$every \
-	        -v sweep_time=$$(( $(CFAR_CELL_CYCLES) * l + $(CFAR_SWEEP_EXTRA) )) ' \
-	        function field(name,    i, kv) { \
-	            for (i = 2; i <= NF; i++) { split($$i, kv, "="); if (kv[1] == name) return kv[2] + 0 } \
-	            bad = bad " " name; return -1 } \
+	    awk -v name=$$c -v size=$$p -v cells=$$cells -v sweeps=$$sweeps -v every=$$every \
+	        -v sweep_time=$$(( $(CFAR_CELL_CYCLES) * cells + $(CFAR_SWEEP_EXTRA) )) ' \
+	        function field(key,    i, kv) { \
+	            for (i = 2; i <= NF; i++) { split($$i, kv, "="); if (kv[1] == key) return kv[2] + 0 } \
+	            bad = bad " " key; return -1 } \
 	        /^PERF pass / { passes++; v = field("cycles"); if (v > pass) pass = v; \
-	            v = field("tail"); if (v > hold) hold = v; if (field("drained") != 1) full++; next } \
+	            v = field("tail"); if (v > walk) walk = v; if (v > hold) hold = v; \
+	            if (field("drained") != 1) full++; next } \
 	        /^PERF flush / { v = field("cycles"); if (v > flush) flush = v; \
 	            v = field("hold"); if (v > hold) hold = v; \
 	            if (field("pass") > 0) { held++; v = field("pass") + field("cycles"); if (v > both) both = v } next } \
@@ -313,15 +323,17 @@ perf-plx: $(foreach l,$(PLX_PERF_LENGTHS),$(PLX_PERF_DIR)/cases/$(l).stamp) \
 	            limit = field("hold_limit"); next } \
 	        /^PERF / { bad = bad " unparsed"; next } \
 	        END { status = 0; \
-	            if (ends != 1 || bad != "") { printf "perf-plx: L=%d monitor summary missing or unreadable (%s)\n", cells, bad; exit 1 } \
-	            if (passes != sweeps) { printf "perf-plx: L=%d %d passes measured, %d sweeps sent\n", cells, passes, sweeps; status = 1 } \
-	            if (held < int((sweeps - 1) / every)) { printf "perf-plx: L=%d %d flushes after a pass, expected %d\n", cells, held, int((sweeps - 1) / every); status = 1 } \
-	            if (full != 0) { printf "perf-plx: L=%d the input FIFO did not drain in %d passes\n", cells, full; status = 1 } \
-	            if (open != 0) { printf "perf-plx: L=%d a pass or flush was still open at the end\n", cells; status = 1 } \
-	            printf "perf-plx: L=%d pass %d flush %d pass+flush %d sweep %d hold %d (limit %d) fifo_peak %d/%d tready_low %d\n", \
-	                cells, pass, flush, both, sweep_time, hold, limit, peak, depth, low; \
+	            if (ends != 1 || bad != "" || cells <= 0) { printf "perf-plx: PLOT_MAX=%d %s monitor summary missing or unreadable (%s)\n", size, name, bad; exit 1 } \
+	            if (passes != sweeps) { printf "perf-plx: PLOT_MAX=%d %s %d passes measured, %d sweeps sent\n", size, name, passes, sweeps; status = 1 } \
+	            if (held < int((sweeps - 1) / every)) { printf "perf-plx: PLOT_MAX=%d %s %d flushes after a pass, expected %d\n", size, name, held, int((sweeps - 1) / every); status = 1 } \
+	            if (full != 0) { printf "perf-plx: PLOT_MAX=%d %s the input FIFO did not drain in %d passes\n", size, name, full; status = 1 } \
+	            if (open != 0) { printf "perf-plx: PLOT_MAX=%d %s a pass or flush was still open at the end\n", size, name; status = 1 } \
+	            if (flush > size) { printf "perf-plx: PLOT_MAX=%d %s flush of %d cycles, above PLOT_MAX\n", size, name, flush; status = 1 } \
+	            printf "perf-plx: PLOT_MAX=%d %-4s L=%d pass %d walk %d flush %d pass+flush %d sweep %d hold %d (limit %d) fifo_peak %d/%d tready_low %d\n", \
+	                size, name, cells, pass, walk, flush, both, sweep_time, hold, limit, peak, depth, low; \
 	            if (hold > limit || over != 0 || low != 0) status = 1; \
 	            exit status }' $$log || failed=1; \
+	done; \
 	done; \
 	[ $$failed -eq 0 ]
 

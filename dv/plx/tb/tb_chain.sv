@@ -2,7 +2,9 @@
 // tb_chain.sv : pk_cfar feeding pk_plx, from a detector case
 // =============================================================================
 
-module tb_chain;
+module tb_chain #(
+    parameter int PLOT_MAX = 256
+);
 
   import tb_pkg::stim_cmd_t;
   import tb_pkg::apb_cmd_t;
@@ -70,7 +72,9 @@ module tb_chain;
   assign link_tvalid   = m_axis_tvalid && !link_hold;
   assign m_axis_tready = link_tready && !link_hold;
 
-  pk_plx u_plx (
+  pk_plx #(
+      .PLOT_MAX(PLOT_MAX)
+  ) u_plx (
       .clk          (clk),
       .rst_n        (rst_n),
       .s_axis_tvalid(link_tvalid),
