@@ -488,9 +488,12 @@ equals the ids owned by open plots, open and closed plots each own at most
 PLOT_MAX ids, and an allocation finds fewer than PLOT_MAX open. STATUS is
 checked to read SWEEP while a record of a startable sweep waits in the
 input and until the pass ends, and FLUSHING while a flush is due. The open
-count holds while the association unit is idle. No sweep starts in the
-cycle in which a pass ends, and the input is held at a pass end, with at
-most one flush, for at most PLX_IN_HOLD cycles.
+count holds while the association unit is idle. A flush finds the list
+head loaded and closes a plot in every cycle until its last, a sealed
+component exists only inside a pass, and no slot carries both a finish and
+the close of its own item. No sweep starts in the cycle in which a pass
+ends, and the input is held at a pass end, with at most one flush, for at
+most PLX_IN_HOLD cycles.
 
 6 Open points
 =============
