@@ -74,6 +74,14 @@ module pk_plx_asc_chk #(
   assert property (pk_plx_asc.run_bq_pop |-> pk_plx_asc.asc_bq_valid)
   else $error("boundary popped from an empty queue");
 
+  a_flush_head :
+  assert property (pk_plx_asc.in_flush |-> pk_plx_asc.lh_valid || pk_plx_asc.lh_done)
+  else $error("flush started before the list head was loaded");
+
+  a_flush_one :
+  assert property (pk_plx_asc.flush_walk |-> pk_plx_asc.lh_pop_flush || pk_plx_asc.flush_last)
+  else $error("flush cycle without a close");
+
   a_in_flush_idle :
   assert property (pk_plx_asc.in_flush |-> pk_plx_asc.asc_idle)
   else $error("flush requested during a pass or flush");
@@ -127,6 +135,26 @@ module pk_plx_asc_chk #(
   a_pass_active :
   assert property (pk_plx_asc.u_pass.asc_active_q |-> pk_plx_asc.asc_busy_q)
   else $error("pass selection active outside a pass");
+
+  a_seal_valid :
+  assert property (pk_plx_asc.u_pass.cmp_seal_q |-> pk_plx_asc.u_pass.cmp_valid_q)
+  else $error("sealed component without a component");
+
+  a_seal_idle :
+  assert property (!pk_plx_asc.asc_busy_q |-> !pk_plx_asc.u_pass.cmp_seal_q)
+  else $error("component still sealed outside a pass");
+
+  a_one_close_slot :
+  assert property (pk_plx_asc.u_pass.asc_adv_s1 && pk_plx_asc.u_pass.trigger |->
+                   !pk_plx_asc.u_pass.own_close)
+  else $error("finish and own close in one slot");
+
+  c_plot_with_bnd :
+  cover property (pk_plx_asc.u_pass.asc_adv_s1 && pk_plx_asc.u_pass.with_bnd);
+
+  c_seal_ageout :
+  cover property (pk_plx_asc.u_pass.asc_adv_s1 && pk_plx_asc.u_pass.is_plot &&
+                  pk_plx_asc.u_pass.cmp_seal_q && pk_plx_asc.u_pass.ageout_raw);
 
   a_pipe_empty :
   assert property (!pk_plx_asc.asc_busy_q |-> chk_pipe_empty)
@@ -634,9 +662,10 @@ module pk_plx_asc_chk #(
   assert property (chk_closed_cnt <= PLOT_MAX)
   else $error("%0d ids owned by closed plots, more than PLOT_MAX", chk_closed_cnt);
 
-  // OPEN is final once the pass or flush has reported its end.
+  // OPEN is final once the pass or flush has reported its end. A flush
+  // closes its first plot in the cycle it starts.
   a_open_idle :
-  assert property (pk_plx_asc.asc_idle |=> $stable(pk_plx_asc.asc_open))
+  assert property (pk_plx_asc.asc_idle && !pk_plx_asc.in_flush |=> $stable(pk_plx_asc.asc_open))
   else $error("open count changed outside a pass or flush");
 
   a_alloc_budget :
