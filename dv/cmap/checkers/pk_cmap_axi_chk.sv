@@ -110,8 +110,10 @@ module pk_cmap_axi_chk (
   else $error("write strobes not all set");
 
   // Responses are always taken out of reset
+  // The disable sees reset released in the edge where the sampled ready
+  // still holds its reset value, so the reset is sampled here as well.
   a_resp_ready :
-  assert property (m_axi_rready && m_axi_bready)
+  assert property (rst_n |-> m_axi_rready && m_axi_bready)
   else $error("rready or bready low out of reset");
 
   // ---------------------------------------------------------------------------

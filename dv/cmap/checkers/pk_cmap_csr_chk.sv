@@ -38,8 +38,10 @@ module pk_cmap_csr_chk (
   // ---------------------------------------------------------------------------
   // APB slave rules
   // ---------------------------------------------------------------------------
+  // The disable sees reset released in the edge where the sampled ready
+  // still holds its reset value, so the reset is sampled here as well.
   a_apb_ready :
-  assert property (pready)
+  assert property (rst_n |-> pready)
   else $error("pready low out of reset");
 
   a_apb_err_access :
