@@ -5,7 +5,8 @@
 module cmap_axi_chk #(
     parameter string NAME         = "axi",
     parameter int    OUTSTANDING  = 4,
-    parameter bit    FULL_STROBES = 1
+    parameter bit    FULL_STROBES = 1,
+    parameter bit    RELEASE      = 1
 ) (
     input logic        clk,
     input logic        rst_n,
@@ -193,6 +194,24 @@ module cmap_axi_chk #(
   a_reset_idle :
   assert property (!rst_n && clock_seen |-> !awvalid && !wvalid && !arvalid)
   else $error("%s: master valid high during reset", NAME);
+
+  // Valids stay low for two cycles after reset and the response readies are
+  // high from the third cycle on.
+  int since_reset;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) since_reset = 0;
+    else if (since_reset < 3) since_reset++;
+  end
+
+  a_release_idle :
+  assert property (disable iff (!rst_n) RELEASE && clock_seen && since_reset < 2 |->
+      !awvalid && !wvalid && !arvalid)
+  else $error("%s: master valid high within two cycles of reset", NAME);
+
+  a_release_ready :
+  assert property (disable iff (!rst_n) RELEASE && since_reset >= 3 |-> rready && bready)
+  else $error("%s: rready %0d bready %0d after reset", NAME, rready, bready);
 
   a_known :
   assert property (rst_n |-> !$isunknown({awvalid, wvalid, arvalid, bready, rready}))

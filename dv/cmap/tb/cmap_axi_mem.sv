@@ -89,8 +89,9 @@ module cmap_axi_mem #(
   endfunction
 
   function automatic void add_rule(input byte kind, input int port, input int bin, input int n,
-                                   input logic [1:0] resp);
-    rules.push_back('{kind: kind, port: port, bin: bin, n: n, resp: resp, seen: 0});
+                                   input int place, input logic [1:0] resp);
+    rules.push_back('{kind: kind, port: port, bin: bin, n: n, place: place, resp: resp, seen: 0,
+                      armed: 0});
   endfunction
 
   function automatic void set_base(input int port, input logic [31:0] value);
@@ -120,17 +121,33 @@ module cmap_axi_mem #(
   // ===========================================================================
   // Error rules
   // ===========================================================================
-  // Only a burst at a row start counts as a new row access.
-  function automatic int match_rule(input byte kind, input logic [31:0] addr);
+  // A burst at a row start begins a new row access. The rule fires in the
+  // burst that holds its beat (reads) or that is its burst (writes), and
+  // returns the beat of that burst that carries the error.
+  localparam int BURST_BYTES = 128;
+
+  function automatic int match_rule(input byte kind, input logic [31:0] addr, input int len,
+                                    output int beat);
     int hit;
-    hit = -1;
-    if (addr[ROW_SHIFT-1:0] != 0) return hit;
+    int burst;
+    hit   = -1;
+    beat  = -1;
+    burst = int'(addr[ROW_SHIFT-1:0]) / BURST_BYTES;
     foreach (rules[i]) begin
-      if (rules[i].kind == kind &&
-          addr[31:ROW_SHIFT] == (base[rules[i].port] >> ROW_SHIFT) + rules[i].bin) begin
-        if (rules[i].seen == rules[i].n && hit < 0) hit = i;
+      if (rules[i].kind != kind ||
+          addr[31:ROW_SHIFT] != (base[rules[i].port] >> ROW_SHIFT) + rules[i].bin)
+        continue;
+      if (burst == 0) begin
+        rules[i].armed = rules[i].seen == rules[i].n;
         rules[i].seen++;
       end
+      if (!rules[i].armed || hit >= 0) continue;
+      if (kind == "R" && rules[i].place / 16 == burst && rules[i].place % 16 <= len) begin
+        hit  = i;
+        beat = rules[i].place % 16;
+      end
+      if (kind == "W" && rules[i].place == burst) hit = i;
+      if (hit >= 0) rules[i].armed = 0;
     end
     return hit;
   endfunction
@@ -172,6 +189,7 @@ module cmap_axi_mem #(
     read_t  rd;
     write_t wr;
     int     rule;
+    int     beat;
     bit     r_free;
     bit     b_free;
 
@@ -199,22 +217,19 @@ module cmap_axi_mem #(
 
       // Address and data acceptance
       if (s_axi_arvalid && s_axi_arready) begin
-        rule = match_rule("R", s_axi_araddr);
-        rd = '{addr: s_axi_araddr, len: int'(s_axi_arlen), due: 0, err_beat: -1, resp: RESP_OKAY,
+        rule = match_rule("R", s_axi_araddr, int'(s_axi_arlen), beat);
+        rd = '{addr: s_axi_araddr, len: int'(s_axi_arlen), due: 0, err_beat: beat, resp: RESP_OKAY,
                rule: rule};
         rd.due = cycle + longint'(draw_latency());
         if (rd.due < r_last_due) rd.due = r_last_due;
         r_last_due = rd.due;
-        if (rule >= 0) begin
-          rd.err_beat = rd.len;
-          rd.resp     = rules[rule].resp;
-        end
+        if (rule >= 0) rd.resp = rules[rule].resp;
         reads.push_back(rd);
         if (reads.size() > peak_reads) peak_reads = reads.size();
       end
 
       if (s_axi_awvalid && s_axi_awready) begin
-        rule = match_rule("W", s_axi_awaddr);
+        rule = match_rule("W", s_axi_awaddr, int'(s_axi_awlen), beat);
         wr = '{addr: s_axi_awaddr, len: int'(s_axi_awlen), start: cycle, due: 0, timed: 0,
                resp: rule >= 0 ? rules[rule].resp : RESP_OKAY, rule: rule};
         writes.push_back(wr);
@@ -291,8 +306,8 @@ module cmap_axi_mem #(
   end
 
   // The burst's data is stored when its response is given, so that a read
-  // that overtakes an unanswered write returns the old row. A DECERR burst
-  // is not stored.
+  // that overtakes an unanswered write returns the old row. A burst answered
+  // with an error is stored all the same.
   task automatic commit(input write_t wr);
     int beats;
     beats = w_lens.pop_front();
@@ -300,7 +315,7 @@ module cmap_axi_mem #(
     if (beats != wr.len + 1)
       $error("memory: write burst at %08h carried %0d beats for AWLEN %0d", wr.addr, beats, wr.len);
     for (int i = 0; i < beats; i++) begin
-      if (wr.resp != RESP_DECERR) write_word(29'((wr.addr >> 3) + 32'(i)), w_data[0], w_strb[0]);
+      write_word(29'((wr.addr >> 3) + 32'(i)), w_data[0], w_strb[0]);
       void'(w_data.pop_front());
       void'(w_strb.pop_front());
     end

@@ -21,15 +21,18 @@ package cmap_tb_pkg;
   // Error injection
   // ---------------------------------------------------------------------------
   // A rule picks the n-th row read or write (0-based) of one bin of one
-  // instance, counted from the start of the run. The row address follows the
-  // BASE that the testbench last wrote to that instance.
+  // instance, counted from the start of the run, and within it one beat of
+  // the read or one burst of the write. The row address follows the BASE
+  // that the testbench last wrote to that instance.
   typedef struct {
     byte        kind;
     int         port;
     int         bin;
     int         n;
+    int         place;
     logic [1:0] resp;
     int         seen;
+    bit         armed;
   } err_rule_t;
 
   typedef struct {

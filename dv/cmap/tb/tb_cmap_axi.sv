@@ -88,7 +88,8 @@ module tb_cmap_axi;
     );
 
     cmap_axi_chk #(
-        .NAME(i == 0 ? "port0" : "port1")
+        .NAME   (i == 0 ? "port0" : "port1"),
+        .RELEASE(0)
     ) u_chk (
         .clk    (clk),
         .rst_n  (stub_rst_n[i]),
@@ -400,13 +401,13 @@ module tb_cmap_axi;
     u_mem.configure(lat_min, lat_max, ready_pct, seed);
     u_mem.set_base(0, 32'(ROW_FIRST_0 * ROW_BYTES));
     u_mem.set_base(1, 32'(ROW_FIRST_1 * ROW_BYTES));
-    u_mem.add_rule("R", 0, 2, 0, RESP_SLVERR);
-    u_mem.add_rule("R", 0, 5, 1, RESP_DECERR);
-    u_mem.add_rule("W", 0, 3, 0, RESP_SLVERR);
-    u_mem.add_rule("W", 0, 6, 2, RESP_DECERR);
+    u_mem.add_rule("R", 0, 2, 0, 0, RESP_SLVERR);
+    u_mem.add_rule("R", 0, 5, 1, 3, RESP_DECERR);
+    u_mem.add_rule("W", 0, 3, 0, 0, RESP_SLVERR);
+    u_mem.add_rule("W", 0, 6, 2, 0, RESP_DECERR);
     if (shared) begin
-      u_mem.add_rule("R", 1, 1, 0, RESP_DECERR);
-      u_mem.add_rule("W", 1, 4, 1, RESP_SLVERR);
+      u_mem.add_rule("R", 1, 1, 0, 0, RESP_DECERR);
+      u_mem.add_rule("W", 1, 4, 1, 0, RESP_SLVERR);
     end
     g_port[0].u_stub.start(bursts, ready_pct, seed);
     g_port[1].u_stub.start(shared ? bursts : 0, ready_pct, seed + 1000);
