@@ -27,6 +27,7 @@ include dv/unit/log2/log2.mk
 include dv/unit/cen/cen.mk
 include dv/tb/tb.mk
 include dv/plx/plx.mk
+include dv/cmap/cmap.mk
 include dv/coverage/coverage.mk
 -include dv/formal/formal.mk
 include dv/stats/stats.mk
@@ -97,7 +98,7 @@ elab:
 # -----------------------------------------------------------------------------
 PLX_UNIT_TESTS := test-plx-in test-plx-run test-plx-asc test-plx-fin test-plx-csr
 
-test: test-model test-log2 test-rank test-cen test-top timing test-plx-units test-plx
+test: test-model test-log2 test-rank test-cen test-top timing test-plx-units test-plx test-cmap
 	@echo "test: all test targets passed"
 
 test-model:
