@@ -257,7 +257,7 @@ module tb_cmap #(
   );
 
   // ===========================================================================
-  // Memory errors in the instance's own lines, and the final image
+  // Memory errors, in the instance's own lines
   // ===========================================================================
   function automatic void log_line(input int index, input string text);
     if (log_fd == 0) return;
@@ -276,20 +276,6 @@ module tb_cmap #(
 
   for (genvar i = 0; i < INSTANCES; i++) begin : g_base
     always @(posedge clk) u_mem.set_base(i, g_lane[i].u_lane.base_now[31:0]);
-
-    task automatic setup_memory();
-      foreach (g_lane[i].u_lane.rules[k]) u_mem.rules.push_back(g_lane[i].u_lane.rules[k]);
-      if (i == 0)
-        u_mem.configure(g_lane[i].u_lane.mem_lat_min, g_lane[i].u_lane.mem_lat_max,
-                        g_lane[i].u_lane.mem_ready_pct, g_lane[i].u_lane.mem_seed);
-    endtask
-
-    task automatic dump_image();
-      foreach (g_lane[i].u_lane.words_written[word]) begin
-        if (u_mem.mem.exists(word) && log_fd != 0)
-          $fdisplay(log_fd, "Z %08h %016h", {word, 3'b000}, u_mem.mem[word]);
-      end
-    endtask
   end
 
   // ===========================================================================
@@ -338,11 +324,6 @@ module tb_cmap #(
       end
     end
 
-    // the lanes read their case files at time 0
-    @(posedge clk);
-    g_base[0].setup_memory();
-    if (INSTANCES > 1) g_base[INSTANCES-1].setup_memory();
-
     repeat (RESET_CYCLES) @(posedge clk);
     rst_n <= 1'b1;
 
@@ -355,8 +336,6 @@ module tb_cmap #(
     finish = 1'b1;
     while (!all_set(lane_done)) @(posedge clk);
 
-    g_base[0].dump_image();
-    if (INSTANCES > 1) g_base[INSTANCES-1].dump_image();
     if (log_fd != 0) $fclose(log_fd);
 
     errors = lane_errors[0] + lane_errors[1];

@@ -670,6 +670,21 @@ module tb_cmap_lane #(
   // ===========================================================================
   // Sequencing
   // ===========================================================================
+  // The memory is shared, so its timing comes from the first instance's
+  // items and each instance adds its own error rules.
+  function automatic void setup_memory();
+    foreach (rules[k]) tb_cmap.u_mem.rules.push_back(rules[k]);
+    if (INDEX == 0) tb_cmap.u_mem.configure(mem_lat_min, mem_lat_max, mem_ready_pct, mem_seed);
+  endfunction
+
+  // final image, with no instance in front since the memory is shared
+  function automatic void dump_image();
+    foreach (words_written[word]) begin
+      if (tb_cmap.u_mem.mem.exists(word) && log_fd != 0)
+        $fdisplay(log_fd, "Z %08h %016h", {word, 3'b000}, tb_cmap.u_mem.mem[word]);
+    end
+  endfunction
+
   task automatic read_counters();
     logic [31:0] rdata;
     logic        err;
@@ -727,6 +742,7 @@ module tb_cmap_lane #(
     load_apb(lane_file("apb"));
     load_cmap();
     dec_expected = count_lines(lane_file("dec_exp"));
+    setup_memory();
     sink_state = seed_state(seed, 40 + INDEX);
 
     @(posedge rst_n);
@@ -749,6 +765,7 @@ module tb_cmap_lane #(
     // counters once the top has seen the memory go quiet
     while (!finish) @(posedge clk);
     read_counters();
+    dump_image();
     lane_done = 1'b1;
   end
 
