@@ -306,7 +306,8 @@ module tb_cmap #(
     int     errors;
     longint quiet;
 
-    rst_n    = 1'b0;
+    rst_n    = 1'b1;
+    #1 rst_n = 1'b0;
     cycle    = 0;
     timebase = 64'h0000_0150_0000_0000;
     finish   = 1'b0;

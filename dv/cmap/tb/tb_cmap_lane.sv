@@ -433,7 +433,8 @@ module tb_cmap_lane #(
         end
       end else if (kind == "RERR" || kind == "WERR") begin
         place  = 0;
-        fields = $sscanf(line.substr(4, line.len() - 1), "%d %d %d", bin, n, place);
+        fields = word_count(line) == 4 ? $sscanf(line, "%s %d %d %d", kind, bin, n, place) - 1 :
+            $sscanf(line, "%s %d %d", kind, bin, n) - 1;
         if (fields >= 2) begin
           c.kind = "M";
           rules.push_back('{kind: kind == "RERR" ? "R" : "W", port: INDEX, bin: bin, n: n, place: place,
@@ -446,6 +447,23 @@ module tb_cmap_lane #(
     end
     $fclose(fd);
   endtask
+
+  function automatic int word_count(input string line);
+    int  words;
+    bit  in_word;
+    byte ch;
+    words  = 0;
+    in_word = 0;
+    for (int i = 0; i < line.len(); i++) begin
+      ch = line.getc(i);
+      if (ch == " " || ch == "\t" || ch == "\n") in_word = 0;
+      else if (!in_word) begin
+        in_word = 1;
+        words++;
+      end
+    end
+    return words;
+  endfunction
 
   function automatic int count_lines(input string path);
     int    fd;
@@ -695,6 +713,13 @@ module tb_cmap_lane #(
     end
   endtask
 
+  // A random initial state can start the reset low, with no edge for the
+  // asynchronous reset, so it is driven high for a moment first.
+  initial begin
+    cmap_rst_n   = 1'b1;
+    #1 cmap_rst_n = 1'b0;
+  end
+
   initial begin
     errors       = 0;
     first_error  = "";
@@ -719,7 +744,6 @@ module tb_cmap_lane #(
     mem_ready_pct = 100;
     mem_seed     = 1;
     apb_release  = 1'b1;
-    cmap_rst_n   = 1'b0;
     cm_psel      = 1'b0;
     cm_penable   = 1'b0;
     cm_pwrite    = 1'b0;
@@ -745,7 +769,7 @@ module tb_cmap_lane #(
     setup_memory();
     sink_state = seed_state(seed, 40 + INDEX);
 
-    @(posedge rst_n);
+    #2 wait (rst_n === 1'b1);
     cmap_rst_n = 1'b1;
     @(posedge clk);
     if (use_plx) plx_write(PLX_CTRL, 32'h1);
