@@ -77,6 +77,11 @@ FILE_TESTS = {
     "rtl/plx/pk_plx_div": "test-plx-fin",
     "rtl/plx/pk_plx_csr": "test-plx-csr",
     "rtl/plx/": "test-plx PLX_SIMS=verilator",
+    "rtl/cmap/pk_cmap_axi": "test-cmap-axi",
+    "rtl/cmap/pk_cmap_upd": "test-cmap-upd",
+    "rtl/cmap/pk_cmap_div": "test-cmap-upd",
+    "rtl/cmap/pk_cmap_csr": "test-cmap-csr",
+    "rtl/cmap/": "test-cmap CMAP_SIMS=verilator",
 }
 
 

@@ -45,7 +45,7 @@ CMAP_MODEL   := $(wildcard dv/model/*.py dv/model/cmapmodel/*.py dv/model/pkmode
 cmap_list = -f $(CMAP_CFAR_F) -f $(CMAP_PLX_F) -f $(CMAP_RTL_F) -f $(CMAP_TB_DIR)/tb_cmap.f
 cmap_axi_list = -f $(CMAP_TB_DIR)/tb_cmap_axi.f
 
-.PHONY: test-cmap cmap-one cmap-cases cmap-build perf-cmap
+.PHONY: test-cmap test-cmap-build cmap-one cmap-cases cmap-build perf-cmap
 
 # -----------------------------------------------------------------------------
 # Builds and cases
@@ -77,6 +77,11 @@ cmap-cases:
 cmap-build: cmap-cases
 	+$(if $(filter verilator,$(CMAP_SIMS)),$(MAKE) -f $(firstword $(MAKEFILE_LIST)) --no-print-directory \
 	    -j $(CMAP_JOBS) $(CMAP_OUT)/vl1/Vtb_cmap $(CMAP_OUT)/vl2/Vtb_cmap $(CMAP_OUT)/vl_axi/Vtb_cmap_axi)
+
+# Every build that test-cmap runs on, without a run
+test-cmap-build: cmap-build
+	$(cmap_check_sim)
+	$(if $(filter sim,$(CMAP_SIMS)),$(call sim_build,$(cmap_list) -GINSTANCES=1,tb_cmap))
 
 # -----------------------------------------------------------------------------
 # One run

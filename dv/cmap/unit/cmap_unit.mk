@@ -19,7 +19,8 @@ VL_UNIT_FLAGS := --binary --timing --assert --timescale 1ns/1ps -Wno-lint -Wno-s
 .PHONY: test-cmap-axi test-cmap-axi-verilator test-cmap-axi-sim \
         test-cmap-upd test-cmap-upd-verilator test-cmap-upd-sim \
         test-cmap-csr test-cmap-csr-verilator test-cmap-csr-sim \
-        test-cmap-units test-cmap-units-build lint-cmap-units
+        test-cmap-units test-cmap-units-build lint-cmap-units \
+        test-cmap-axi-build test-cmap-upd-build test-cmap-csr-build
 
 test-cmap-units: test-cmap-axi test-cmap-upd test-cmap-csr
 
@@ -119,6 +120,20 @@ test-cmap-csr-sim:
 	$(if $(sim_run),,$(error sim_run is not defined, include the tools make file))
 	$(call sim_run,-f $(CMAP_CSR_F),tb,1,)
 	$(call sim_run_random,-f $(CMAP_CSR_F),tb,3,,pk_cmap_csr)
+
+# Each unit's builds without a run, so that a build error is told from a
+# failing test
+test-cmap-axi-build: $(CMAP_AXI_BUILD)/obj/Vtb
+	$(if $(sim_build),,$(error sim_build is not defined, include the tools make file))
+	$(call sim_build,-f $(CMAP_AXI_F),tb)
+
+test-cmap-upd-build: $(CMAP_UPD_BUILD)/obj/Vtb $(CMAP_UPD_VECS)
+	$(if $(sim_build),,$(error sim_build is not defined, include the tools make file))
+	$(call sim_build,-f $(CMAP_UPD_F),tb)
+
+test-cmap-csr-build: $(CMAP_CSR_BUILD)/obj/Vtb
+	$(if $(sim_build),,$(error sim_build is not defined, include the tools make file))
+	$(call sim_build,-f $(CMAP_CSR_F),tb)
 
 # Every build that test-cmap-units runs on, without a run
 test-cmap-units-build: $(CMAP_AXI_BUILD)/obj/Vtb $(CMAP_UPD_BUILD)/obj/Vtb $(CMAP_UPD_VECS) \
