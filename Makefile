@@ -44,7 +44,7 @@ include dv/cmap/unit/cmap_unit.mk
 include dv/cmap/unit/top/top.mk
 
 .PHONY: check lint lint-verilator lint-slang test test-model test-plx-units elab mutants \
-        mutants-draw mutants-draw-plx mutants-equiv edge-far clean
+        mutants-draw mutants-draw-plx mutants-draw-cmap mutants-equiv edge-far clean
 
 # -----------------------------------------------------------------------------
 # Everything CI runs
@@ -154,6 +154,27 @@ mutants-draw-plx:
 	$(foreach draw,$(PLX_MUTANT_DRAWS),$(PYTHON) scripts/mutants.py draw \
 	    --build $(BUILD_DIR)/mutants --units plx --seed $(PLX_MUTANT_SEED) \
 	    --files $(word 1,$(subst :, ,$(draw))) --count $(word 2,$(subst :, ,$(draw))) &&) true
+
+# The clutter map's rows, drawn by file group as prefixes:kinds:count, with
+# kinds c (control), d (data) or cd (half each). The top's prefix ends in a
+# dot so that it names pk_cmap.v alone. pk_cmap_div.v holds no operator to
+# draw and pk_cmap_cnt.v too few logic lines for a row of its own. The cell
+# path has one datapath line with an operator, so the top gives one more
+# datapath row and one fewer control row to keep the halves even.
+CMAP_MUTANT_DRAWS := pk_cmap_vis:cd:12 pk_cmap_axi:cd:4 pk_cmap_csr:cd:4 \
+                     pk_cmap_upd,pk_cmap_div:cd:4 pk_cmap_cell:c:2 pk_cmap_cell:d:1 \
+                     pk_cmap.:c:1 pk_cmap.:d:2
+CMAP_MUTANT_SEED  := clutter-map
+comma             := ,
+cmap_draw_field    = $(word $(2),$(subst :, ,$(1)))
+cmap_draw_kinds    = $(if $(filter cd,$(1)),control$(comma)data,$(if $(filter c,$(1)),control,data))
+
+mutants-draw-cmap:
+	$(foreach draw,$(CMAP_MUTANT_DRAWS),$(PYTHON) scripts/mutants.py draw \
+	    --build $(BUILD_DIR)/mutants --units cmap --seed $(CMAP_MUTANT_SEED) \
+	    --files $(call cmap_draw_field,$(draw),1) \
+	    --kinds $(call cmap_draw_kinds,$(call cmap_draw_field,$(draw),2)) \
+	    --count $(call cmap_draw_field,$(draw),3) &&) true
 
 # Rows marked equivalent in the table, proved again. Outside check because the
 # equivalence runs take several minutes each.
