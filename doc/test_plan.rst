@@ -1350,6 +1350,11 @@ the case and the log and replays the log through the clutter map model
 every tap level, every return, every decision and record, the counters and
 the final memory image bit for bit, prints ``TB FAIL`` lines and exits 1 on
 any difference or unreadable line, and prints ``TB PASS <case>`` otherwise.
+It lists up to 40 differences, of which up to 12 are records, so that one
+fault does not hide another. The record stream is aligned with the expected
+one, so a lost or extra record is reported as such. A record's trigger time
+is the time base that ``pk_cfar`` latched at the trigger pulse of its group,
+taken from the log.
 
 The model is given which groups were mapped and accumulated and which
 visits had read errors, because these depend on memory timing. From them it
@@ -1409,6 +1414,8 @@ D <cycle> <seq> <range> <hit> <level hex> <threshold hex>   Decision port
 R <beat0 hex> <beat1 hex> <beat2 hex>                       Record on the report stream
 E <cycle> <R|W> <bin> <resp>                                Error response given, at its handshake
 X <cycle>                                                   ``pk_cmap`` reset asserted
+P <cycle> <time base hex>                                   Trigger pulse seen by ``pk_cfar``, with
+                                                            the time base it latches
 C <name> <value>                                            Counter read once the memory is idle
 Z <addr hex> <data hex>                                     Final memory word, for every word that
                                                             the map wrote

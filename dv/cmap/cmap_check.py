@@ -3,6 +3,7 @@
 # cmap_check.py : chained clutter map run against the model
 # =============================================================================
 import argparse
+import difflib
 import os
 import sys
 
@@ -15,6 +16,7 @@ from cmapmodel.model import CmapModel, Group   # noqa: E402
 
 RETURN_LATENCY = 6
 FAIL_LIMIT = 40
+RECORD_LIMIT = 12
 
 # events of one cycle are replayed in this order
 ORDER_RESET, ORDER_GROUP, ORDER_WRITE, ORDER_VISIT, ORDER_ERROR = range(5)
@@ -168,31 +170,46 @@ def check_instance(check, index, files, log):
     for text in model.finish():
         check.fail(text)
 
-    check_returns(check, tag, model, log)
-    check_decisions(check, tag, groups, cells, summaries, infos, log)
+    returns = Returns(groups, log)
+    check_returns(check, tag, returns, log)
+    check_decisions(check, tag, returns, cells, summaries, infos, log, trigger_times(log))
     check_counters(check, tag, model, log)
     check_expected(check, tag, groups, files)
     return model
 
 
-def cell_return(groups, seq, r):
-    g = groups.get(seq)
-    if g is None or not g.valid:
-        return 0, 0
-    return 1, int(g.thresholds[r])
+class Returns:
+    """Expected return of every tap beat.
+
+    A reset of pk_cmap cuts the group that is open, so its returns from the
+    reset on are invalid even though the group was mapped.
+    """
+
+    def __init__(self, groups, log):
+        self.groups = groups
+        self.taps = {(seq, r): cycle for cycle, seq, r, _level in log.get("T", [])}
+        self.resets = [cycle for (cycle,) in log.get("X", [])]
+
+    def expected(self, seq, r):
+        g = self.groups.get(seq)
+        if g is None or not g.valid:
+            return 0, 0
+        tap = self.taps.get((seq, r))
+        if tap is not None and any(g.first <= x <= tap + RETURN_LATENCY for x in self.resets):
+            return 0, 0
+        return 1, int(g.thresholds[r])
 
 
-def check_returns(check, tag, model, log):
+def check_returns(check, tag, expected_returns, log):
     returns = {}
     for cycle, valid, threshold in log.get("M", []):
         returns[cycle] = (valid, threshold)
-    groups = {g.seq: g for g in model.groups}
     answered = set()
     for cycle, seq, r, _level in log.get("T", []):
         at = cycle + RETURN_LATENCY
         answered.add(at)
         got = returns.get(at)
-        expected = cell_return(groups, seq, r)
+        expected = expected_returns.expected(seq, r)
         if got is None:
             check.fail(tag + "no return line at %d for group %d cell %d" % (at, seq, r))
         elif got != expected:
@@ -203,7 +220,55 @@ def check_returns(check, tag, model, log):
             check.fail(tag + "map_valid at %d answers no tap beat" % cycle)
 
 
-def check_decisions(check, tag, groups, cells, summaries, infos, log):
+def trigger_times(log):
+    """Time-base value latched at each trigger pulse, by trigger index."""
+    return [timebase for _cycle, timebase in log.get("P", [])]
+
+
+def trigger_time(check, tag, times, index):
+    if index < 0:
+        return 0
+    if index >= len(times):
+        check.fail(tag + "trigger %d expected but only %d pulses seen" % (index, len(times)))
+        return 0
+    return times[index]
+
+
+def record_text(fields):
+    return "%016x %016x %016x" % fields
+
+
+def compare_records(check, tag, got, expected):
+    """Every differing record, up to RECORD_LIMIT, from an alignment of the two streams."""
+    differences = 0
+    matcher = difflib.SequenceMatcher(None, expected, got, autojunk=False)
+    for op, e_start, e_end, g_start, g_end in matcher.get_opcodes():
+        if op == "equal":
+            continue
+        if op == "replace" and e_end - e_start == g_end - g_start:
+            pairs = zip(range(g_start, g_end), expected[e_start:e_end], got[g_start:g_end])
+            for number, e, g in pairs:
+                differences += 1
+                if differences <= RECORD_LIMIT:
+                    check.fail(tag + "record %d is %s, expected %s"
+                               % (number, record_text(g), record_text(e)))
+            continue
+        for number in range(e_start, e_end):
+            differences += 1
+            if differences <= RECORD_LIMIT:
+                check.fail(tag + "expected record %d missing: %s"
+                           % (number, record_text(expected[number])))
+        for number in range(g_start, g_end):
+            differences += 1
+            if differences <= RECORD_LIMIT:
+                check.fail(tag + "record %d not expected: %s" % (number, record_text(got[number])))
+    if differences > RECORD_LIMIT:
+        check.fail(tag + "%d record differences in all" % differences)
+    if len(got) != len(expected):
+        check.fail(tag + "%d records, expected %d" % (len(got), len(expected)))
+
+
+def check_decisions(check, tag, returns, cells, summaries, infos, log, times):
     decided = {}
     for cycle, seq, r, hit, level, threshold in log.get("D", []):
         if (seq, r) in decided:
@@ -212,12 +277,13 @@ def check_decisions(check, tag, groups, cells, summaries, infos, log):
 
     records = []
     for seq in sorted(summaries):
-        flags, length, trig, azim = summaries[seq]
+        flags, length, trig_index, azim = summaries[seq]
+        trig = trigger_time(check, tag, times, trig_index)
         mode = infos[seq]["mode"]
         hits = 0
         for r in range(length):
             level, cfar, depth = cells[(seq, r)]
-            valid, map_threshold = cell_return(groups, seq, r)
+            valid, map_threshold = returns.expected(seq, r)
             threshold, from_map = det.combine(mode, cfar, valid, map_threshold)
             hit = det.decide(level, threshold)
             got = decided.get((seq, r))
@@ -232,14 +298,7 @@ def check_decisions(check, tag, groups, cells, summaries, infos, log):
                                                     from_map, trig, azim))
         records.append(det.summary_record(seq, flags, hits, length, trig, azim))
 
-    got = [tuple(fields) for fields in log.get("R", [])]
-    for number, (a, b) in enumerate(zip(got, records)):
-        if a != b:
-            check.fail(tag + "record %d is %016x %016x %016x, expected %016x %016x %016x"
-                       % ((number,) + a + b))
-            break
-    if len(got) != len(records):
-        check.fail(tag + "%d records, expected %d" % (len(got), len(records)))
+    compare_records(check, tag, [tuple(fields) for fields in log.get("R", [])], records)
 
 
 def check_counters(check, tag, model, log):

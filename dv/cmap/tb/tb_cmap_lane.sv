@@ -606,6 +606,11 @@ module tb_cmap_lane #(
                          u_cmap.vis_read_err));
   end
 
+  // time-base value the detector latches at each trigger pulse
+  always @(posedge clk) begin
+    if (rst_n && trig) log_line($sformatf("P %0d %016h", cycle, timebase));
+  end
+
   always @(posedge clk) begin
     if (rst_n && dec_valid) begin
       decisions++;

@@ -54,6 +54,7 @@ LOG_FIELDS = {
     "R": "xxx",
     "E": "dsdd",
     "X": "d",
+    "P": "dx",
     "W": "dxxd",
     "C": "sd",
     "Z": "xx",
