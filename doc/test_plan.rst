@@ -1386,8 +1386,12 @@ RERR <bin> <n> [<beat>]                   Error response on beat <beat> (default
                                           n-th row read of <bin>, counted from 0
 WERR <bin> <n> [<burst>]                  Error response on burst <burst> (default 0) of the
                                           n-th row write of <bin>
-RST <label> <hold>                        Reset ``pk_cmap`` and its memory port for <hold>
-                                          cycles when <label> is reached
+RST <label> <hold> [<beats>]              Reset ``pk_cmap`` and its memory port for <hold>
+                                          cycles when <label> is reached. With <beats>, the
+                                          reset waits for the next write burst and is
+                                          asserted in the cycle after its AW handshake (0)
+                                          or after <beats> W beats that are not the last of
+                                          their burst
 OPT random_init 1                         Run from random initial state
 ========================================  =====================================================
 
@@ -1460,15 +1464,15 @@ cmap_k0               K = 0, LEARN 1, a moving target
 cmap_wrap             Scans across azimuth 0 (bins 12 to 15 and 0 to 3)
 cmap_step2            Bin steps of two
 cmap_slow_memory      Memory of 1,000 to 4,000 cycles, ready 30%
-cmap_reset_burst      ``pk_cmap`` reset mid-scan, reconfigured from the first cycle after it
+cmap_reset_burst      ``pk_cmap`` reset after the fifth W beat of a row write mid-scan, and
+                      reconfigured from the first cycle after it
 cmap_random_init      As cmap_land_point from random initial state
 cmap_two_instances    Two instances on one memory (RS 0 and AB 4, RS 2 and AB 5), the first
                       reset mid-scan while the second runs
 ====================  ============================================================================
 
-``cmap_reset_burst`` and ``cmap_two_instances`` reset the block at a
-barrier, so the reset falls in a burst only by chance. An item that places
-the reset on a chosen write burst is still to be added.
+``cmap_two_instances`` resets the first instance at a barrier, so that
+reset falls in a burst only by chance.
 
 10.5 Cover points
 -----------------

@@ -377,7 +377,7 @@ def cmap_reset_burst(seed):
     for b in range(6):
         c.group(b, 2)
     label = c.after(c.seq - 2)
-    c.items.reset(label, 3)
+    c.items.reset(label, 3, beats=5)
     c.map_write(cregs.GEOM, cregs.geom(0, 4), label)
     c.map_write(cregs.UPDATE, cregs.update(1, 2), label)
     c.map_write(cregs.OFFSET, q610(2.0), label)

@@ -139,8 +139,9 @@ module tb_cmap #(
   // ===========================================================================
   // Memory
   // ===========================================================================
-  // A single instance's memory port resets with it. Two instances share the
-  // memory through the interconnect, whose port for each resets with it.
+  // A single instance's memory port, the interconnect included, resets with
+  // it. Two instances share the memory through the interconnect, whose port
+  // for each resets with it.
   logic [31:0] mem_awaddr;
   logic [ 7:0] mem_awlen;
   logic [ 2:0] mem_awsize;
@@ -172,7 +173,7 @@ module tb_cmap #(
 
   cmap_axi_ic u_ic (
       .clk          (clk),
-      .rst_n        (rst_n),
+      .rst_n        (mem_rst_n),
       .port_rst_n   (cmap_rst_n),
       .s_axi_awaddr (lane_awaddr),
       .s_axi_awlen  (lane_awlen),

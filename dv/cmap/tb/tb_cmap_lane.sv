@@ -55,6 +55,7 @@ module tb_cmap_lane #(
 
   localparam int          REC_BEATS    = 3;
   localparam int          DRAIN_CYCLES = 2000;
+  localparam int          BURST_WAIT   = 1000000;
   localparam logic [11:0] CM_ID        = 12'h000;
   localparam logic [11:0] CM_BASE      = 12'h00C;
   localparam logic [31:0] CM_ID_VALUE  = 32'h504B_434D;
@@ -302,6 +303,7 @@ module tb_cmap_lane #(
     logic [11:0] addr;
     logic [31:0] data;
     int          hold;
+    int          beats;
     int          line;
   } cmap_item_t;
 
@@ -335,6 +337,8 @@ module tb_cmap_lane #(
   logic [63:0] base_now;
   int          resets;
   int          stray_returns;
+  longint      aw_handshakes;
+  longint      w_inner_beats;
   longint      tap_cycles[$];
   bit          words_written[logic [28:0]];
   logic [63:0] rec_beats[REC_BEATS];
@@ -418,12 +422,14 @@ module tb_cmap_lane #(
     fd = open_case_file(lane_file("cmap"));
     line_no = 0;
     while (next_line(fd, line_no, line)) begin
-      c = '{kind: "?", label: "", addr: '0, data: '0, hold: 0, line: line_no};
+      c = '{kind: "?", label: "", addr: '0, data: '0, hold: 0, beats: -1, line: line_no};
       void'($sscanf(line, "%s", kind));
       if (kind == "CW") begin
         if ($sscanf(line, "CW %s %h %h", c.label, c.addr, c.data) == 3) c.kind = "W";
       end else if (kind == "RST") begin
-        if ($sscanf(line, "RST %s %d", c.label, c.hold) == 2 && c.hold > 0) c.kind = "X";
+        fields = word_count(line) == 4 ? $sscanf(line, "RST %s %d %d", c.label, c.hold, c.beats) - 1 :
+            $sscanf(line, "RST %s %d", c.label, c.hold);
+        if (fields == 2 && c.hold > 0) c.kind = "X";
       end else if (kind == "OPT") begin
         c.kind = "M";
       end else if (kind == "MEM") begin
@@ -544,6 +550,27 @@ module tb_cmap_lane #(
     end
   endtask
 
+  // A reset placed in a write burst waits for the burst's AW handshake, or
+  // for its given count of W beats that are not the last of their burst.
+  // The counters are sampled at the falling edge, after the monitor has
+  // seen the rising one.
+  task automatic wait_burst(input int beats);
+    longint aw_start;
+    longint w_start;
+    longint waited;
+    @(negedge clk);
+    aw_start = aw_handshakes;
+    w_start  = w_inner_beats;
+    waited   = 0;
+    while (beats == 0 ? aw_handshakes == aw_start : w_inner_beats - w_start < longint'(beats)) begin
+      if (waited++ == BURST_WAIT) begin
+        fail($sformatf("no write burst within %0d cycles for a reset after %0d beats", BURST_WAIT, beats));
+        return;
+      end
+      @(negedge clk);
+    end
+  endtask
+
   // Items of a label run when the detector's APB thread reaches that barrier
   task automatic run_items(input string label);
     logic [31:0] rdata;
@@ -551,6 +578,7 @@ module tb_cmap_lane #(
     for (int i = 0; i < items.size(); i++) begin
       if (items[i].label != label) continue;
       if (items[i].kind == "X") begin
+        if (items[i].beats >= 0) wait_burst(items[i].beats);
         if (i + 1 < items.size() && items[i+1].label == label && items[i+1].kind == "W") begin
           cmap_reset(items[i].hold, 1, items[i+1]);
           i++;
@@ -639,6 +667,11 @@ module tb_cmap_lane #(
 
   always @(posedge clk) begin
     if (plot_tvalid && plot_tready && plot_tlast) plots++;
+  end
+
+  always @(posedge clk) begin
+    if (cmap_rst_n && m_axi_awvalid && m_axi_awready) aw_handshakes++;
+    if (cmap_rst_n && m_axi_wvalid && m_axi_wready && !m_axi_wlast) w_inner_beats++;
   end
 
   // Words the map wrote through this port, for the final image. Data may
@@ -735,6 +768,8 @@ module tb_cmap_lane #(
     records      = 0;
     plots        = 0;
     resets       = 0;
+    aw_handshakes = 0;
+    w_inner_beats = 0;
     stray_returns = 0;
     last_progress = 0;
     lane_done    = 1'b0;
