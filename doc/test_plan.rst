@@ -1364,6 +1364,8 @@ mapped group is followed by mapped groups in its visit, no group is mapped
 from a row read with an error, and flagged and oversize groups are never
 accumulated. The rule that a group is unmapped only when its row was not
 complete at its first cell is checked in SystemVerilog by a bound checker.
+The testbench counts the failures of its bound checkers and of the memory
+model, and its own pass line is printed only when there were none.
 
 10.2 Case files
 ---------------

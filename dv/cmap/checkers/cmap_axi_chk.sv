@@ -113,6 +113,7 @@ module cmap_axi_chk #(
         if (row_writes.exists(araddr[31:ROW_SHIFT]) ||
             (awvalid && awaddr[31:ROW_SHIFT] == araddr[31:ROW_SHIFT])) begin
           raw_errors++;
+          cmap_tb_pkg::assert_failures++;
           $error("%s: read of row %06h issued while a write of it is unanswered", NAME,
                  araddr[31:ROW_SHIFT]);
         end
@@ -193,7 +194,10 @@ module cmap_axi_chk #(
   // ===========================================================================
   a_reset_idle :
   assert property (!rst_n && clock_seen |-> !awvalid && !wvalid && !arvalid)
-  else $error("%s: master valid high during reset", NAME);
+  else begin
+    cmap_tb_pkg::assert_failures++;
+    $error("%s: master valid high during reset", NAME);
+  end
 
   // Valids stay low for two cycles after reset and the response readies are
   // high from the third cycle on.
@@ -207,15 +211,24 @@ module cmap_axi_chk #(
   a_release_idle :
   assert property (disable iff (!rst_n) RELEASE && clock_seen && since_reset < 2 |->
       !awvalid && !wvalid && !arvalid)
-  else $error("%s: master valid high within two cycles of reset", NAME);
+  else begin
+    cmap_tb_pkg::assert_failures++;
+    $error("%s: master valid high within two cycles of reset", NAME);
+  end
 
   a_release_ready :
   assert property (disable iff (!rst_n) RELEASE && since_reset >= 3 |-> rready && bready)
-  else $error("%s: rready %0d bready %0d after reset", NAME, rready, bready);
+  else begin
+    cmap_tb_pkg::assert_failures++;
+    $error("%s: rready %0d bready %0d after reset", NAME, rready, bready);
+  end
 
   a_known :
   assert property (rst_n |-> !$isunknown({awvalid, wvalid, arvalid, bready, rready}))
-  else $error("%s: master handshake signal unknown", NAME);
+  else begin
+    cmap_tb_pkg::assert_failures++;
+    $error("%s: master handshake signal unknown", NAME);
+  end
 
   // ===========================================================================
   // Valid held, payload stable
@@ -223,24 +236,39 @@ module cmap_axi_chk #(
   a_aw_hold :
   assert property (disable iff (!rst_n) awvalid && !awready |=>
       awvalid && $stable({awaddr, awlen, awsize, awburst, awcache, awprot}))
-  else $error("%s: AW withdrawn or changed before its handshake", NAME);
+  else begin
+    cmap_tb_pkg::assert_failures++;
+    $error("%s: AW withdrawn or changed before its handshake", NAME);
+  end
 
   a_w_hold :
   assert property (disable iff (!rst_n) wvalid && !wready |=> wvalid && $stable({wdata, wstrb, wlast}))
-  else $error("%s: W withdrawn or changed before its handshake", NAME);
+  else begin
+    cmap_tb_pkg::assert_failures++;
+    $error("%s: W withdrawn or changed before its handshake", NAME);
+  end
 
   a_ar_hold :
   assert property (disable iff (!rst_n) arvalid && !arready |=>
       arvalid && $stable({araddr, arlen, arsize, arburst, arcache, arprot}))
-  else $error("%s: AR withdrawn or changed before its handshake", NAME);
+  else begin
+    cmap_tb_pkg::assert_failures++;
+    $error("%s: AR withdrawn or changed before its handshake", NAME);
+  end
 
   a_r_hold :
   assert property (disable iff (!rst_n) rvalid && !rready |=> rvalid && $stable({rdata, rresp, rlast}))
-  else $error("%s: R withdrawn or changed before its handshake", NAME);
+  else begin
+    cmap_tb_pkg::assert_failures++;
+    $error("%s: R withdrawn or changed before its handshake", NAME);
+  end
 
   a_b_hold :
   assert property (disable iff (!rst_n) bvalid && !bready |=> bvalid && $stable(bresp))
-  else $error("%s: B withdrawn or changed before its handshake", NAME);
+  else begin
+    cmap_tb_pkg::assert_failures++;
+    $error("%s: B withdrawn or changed before its handshake", NAME);
+  end
 
   // ===========================================================================
   // Burst form
@@ -248,64 +276,103 @@ module cmap_axi_chk #(
   a_aw_form :
   assert property (disable iff (!rst_n) awvalid |->
       awsize == 3'd3 && awburst == 2'b01 && awlen <= MAX_LEN && awaddr[2:0] == 3'd0)
-  else $error("%s: AW size %0d burst %0d len %0d addr %08h", NAME, awsize, awburst, awlen, awaddr);
+  else begin
+    cmap_tb_pkg::assert_failures++;
+    $error("%s: AW size %0d burst %0d len %0d addr %08h", NAME, awsize, awburst, awlen, awaddr);
+  end
 
   a_ar_form :
   assert property (disable iff (!rst_n) arvalid |->
       arsize == 3'd3 && arburst == 2'b01 && arlen <= MAX_LEN && araddr[2:0] == 3'd0)
-  else $error("%s: AR size %0d burst %0d len %0d addr %08h", NAME, arsize, arburst, arlen, araddr);
+  else begin
+    cmap_tb_pkg::assert_failures++;
+    $error("%s: AR size %0d burst %0d len %0d addr %08h", NAME, arsize, arburst, arlen, araddr);
+  end
 
   a_aw_page :
   assert property (disable iff (!rst_n) awvalid |->
       int'(awaddr[11:0]) + 8 * (int'(awlen) + 1) <= PAGE_BYTES)
-  else $error("%s: write burst at %08h len %0d crosses 4 KiB", NAME, awaddr, awlen);
+  else begin
+    cmap_tb_pkg::assert_failures++;
+    $error("%s: write burst at %08h len %0d crosses 4 KiB", NAME, awaddr, awlen);
+  end
 
   a_ar_page :
   assert property (disable iff (!rst_n) arvalid |->
       int'(araddr[11:0]) + 8 * (int'(arlen) + 1) <= PAGE_BYTES)
-  else $error("%s: read burst at %08h len %0d crosses 4 KiB", NAME, araddr, arlen);
+  else begin
+    cmap_tb_pkg::assert_failures++;
+    $error("%s: read burst at %08h len %0d crosses 4 KiB", NAME, araddr, arlen);
+  end
 
   a_w_strobes :
   assert property (disable iff (!rst_n) wvalid && FULL_STROBES |-> wstrb == 8'hFF)
-  else $error("%s: WSTRB %02h", NAME, wstrb);
+  else begin
+    cmap_tb_pkg::assert_failures++;
+    $error("%s: WSTRB %02h", NAME, wstrb);
+  end
 
   // ===========================================================================
   // Write data against its address
   // ===========================================================================
   a_wlast :
   assert property (disable iff (!rst_n) wvalid && w_known |-> wlast == (w_beat == int'(w_len)))
-  else $error("%s: WLAST %0d on beat %0d of a %0d-beat burst", NAME, wlast, w_beat, w_len + 1);
+  else begin
+    cmap_tb_pkg::assert_failures++;
+    $error("%s: WLAST %0d on beat %0d of a %0d-beat burst", NAME, wlast, w_beat, w_len + 1);
+  end
 
   a_w_ahead_len :
   assert property (disable iff (!rst_n) aw_fire && early_valid |-> int'(awlen) + 1 == early_len)
-  else $error("%s: AWLEN %0d after %0d data beats sent ahead", NAME, awlen, early_len);
+  else begin
+    cmap_tb_pkg::assert_failures++;
+    $error("%s: AWLEN %0d after %0d data beats sent ahead", NAME, awlen, early_len);
+  end
 
   a_w_ahead_len_max :
   assert property (disable iff (!rst_n) wvalid && !w_known |-> w_beat <= MAX_LEN)
-  else $error("%s: more than 16 data beats ahead of their address", NAME);
+  else begin
+    cmap_tb_pkg::assert_failures++;
+    $error("%s: more than 16 data beats ahead of their address", NAME);
+  end
 
   // ===========================================================================
   // Outstanding bursts and responses
   // ===========================================================================
   a_reads_open :
   assert property (disable iff (!rst_n) reads_open <= OUTSTANDING)
-  else $error("%s: %0d read bursts outstanding", NAME, reads_open);
+  else begin
+    cmap_tb_pkg::assert_failures++;
+    $error("%s: %0d read bursts outstanding", NAME, reads_open);
+  end
 
   a_writes_open :
   assert property (disable iff (!rst_n) writes_open <= OUTSTANDING)
-  else $error("%s: %0d write bursts outstanding", NAME, writes_open);
+  else begin
+    cmap_tb_pkg::assert_failures++;
+    $error("%s: %0d write bursts outstanding", NAME, writes_open);
+  end
 
   a_r_expected :
   assert property (disable iff (!rst_n) rvalid |-> reads_open > 0)
-  else $error("%s: read data with no read outstanding", NAME);
+  else begin
+    cmap_tb_pkg::assert_failures++;
+    $error("%s: read data with no read outstanding", NAME);
+  end
 
   a_rlast :
   assert property (disable iff (!rst_n) rvalid && reads_open > 0 |-> rlast == (r_beat == r_expected))
-  else $error("%s: RLAST %0d on beat %0d of a %0d-beat burst", NAME, rlast, r_beat, r_expected + 1);
+  else begin
+    cmap_tb_pkg::assert_failures++;
+    $error("%s: RLAST %0d on beat %0d of a %0d-beat burst", NAME, rlast, r_beat, r_expected + 1);
+  end
 
   a_b_expected :
   assert property (disable iff (!rst_n) bvalid |-> aw_taken > b_taken && w_started > b_taken)
-  else $error("%s: write response with no write outstanding", NAME);
+  else begin
+    cmap_tb_pkg::assert_failures++;
+    $error("%s: write response with no write outstanding", NAME);
+  end
 
   final
     $display("AXI %s ar=%0d aw=%0d peak_reads=%0d peak_writes=%0d w_ahead=%0d error_resps=%0d read_after_write=%0d",

@@ -240,6 +240,7 @@ module cmap_grp_chk (
           if (first_ready) groups_required++;
           if (first_ready && !grp_mapped) begin
             unmapped_errors++;
+            cmap_tb_pkg::assert_failures++;
             $error("cmap: group %0d in bin %0d unmapped although its row was %s at its first cell (cycle %0d)",
                    grp_seq, first_bin, first_zero ? "of count 0" : "read", first_cycle);
           end

@@ -312,8 +312,10 @@ module cmap_axi_mem #(
     int beats;
     beats = w_lens.pop_front();
     void'(w_ends.pop_front());
-    if (beats != wr.len + 1)
+    if (beats != wr.len + 1) begin
+      assert_failures++;
       $error("memory: write burst at %08h carried %0d beats for AWLEN %0d", wr.addr, beats, wr.len);
+    end
     for (int i = 0; i < beats; i++) begin
       write_word(29'((wr.addr >> 3) + 32'(i)), w_data[0], w_strb[0]);
       void'(w_data.pop_front());

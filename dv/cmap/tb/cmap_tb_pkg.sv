@@ -46,6 +46,9 @@ package cmap_tb_pkg;
   // ---------------------------------------------------------------------------
   // Seeded randomness
   // ---------------------------------------------------------------------------
+  // failed assertions of the bound testbench checkers, for the pass line
+  int assert_failures = 0;
+
   function automatic logic [63:0] next_random(input logic [63:0] state);
     logic [63:0] x;
     x = state;

@@ -340,11 +340,11 @@ module tb_cmap #(
 
     if (log_fd != 0) $fclose(log_fd);
 
-    errors = lane_errors[0] + lane_errors[1];
-    $display("TB %s test=cmap case=%s instances=%0d cycles=%0d resets=%0d/%0d unwritten_reads=%0d stale=%0d/%0d errors=%0d",
+    errors = lane_errors[0] + lane_errors[1] + assert_failures;
+    $display("TB %s test=cmap case=%s instances=%0d cycles=%0d resets=%0d/%0d unwritten_reads=%0d stale=%0d/%0d assertions=%0d errors=%0d",
              errors == 0 ? "PASS" : "FAIL", case_name, INSTANCES, cycle, g_lane[0].u_lane.resets,
              INSTANCES > 1 ? g_lane[INSTANCES-1].u_lane.resets : 0, u_mem.unwritten_reads,
-             u_ic.stale_r_beats, u_ic.stale_b, errors);
+             u_ic.stale_r_beats, u_ic.stale_b, assert_failures, errors);
     if (errors != 0) $fatal(1, "test failed");
     $finish;
   end

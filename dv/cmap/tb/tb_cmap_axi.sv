@@ -432,6 +432,7 @@ module tb_cmap_axi;
     if (resets != 0 && cut_bursts == 0) fail("no reset met a write burst in flight");
     if (shared && resets != 0 && u_ic.stale_r_beats + u_ic.stale_b == 0) fail("no stale response was dropped");
     if (u_mem.unwritten_reads == 0) fail("no read of unwritten memory");
+    if (assert_failures != 0) fail($sformatf("%0d assertions failed", assert_failures));
 
     $display("TB %s test=axi-%s seed=%0d cycles=%0d words=%0d/%0d reads=%0d/%0d errors_injected=%0d seen=%0d/%0d resets=%0d cut_bursts=%0d stale_r=%0d stale_b=%0d filled_w=%0d peak=%0d/%0d",
              errors == 0 ? "PASS" : "FAIL", test, seed, cycle, g_port[0].u_stub.words_checked,
