@@ -15,6 +15,7 @@
 #   plx               PLOT_MAX = 8 (association, input, run and list reader),
 #                     PLOT_MAX = 4 (association, id pool and report unit),
 #                     PLOT_MAX = 2 (id budget across association and report)
+#   cmap              AXI engine at full size, rows of 1 to 256 beats
 
 FORMAL_DIR   ?= $(BUILD_DIR)/formal
 FORMAL_JOBS  ?= 8
@@ -23,6 +24,7 @@ FORMAL_SBY   := dv/formal
 
 -include dv/formal/rank/rank_formal.mk
 -include dv/formal/plx/plx_formal.mk
+-include dv/formal/cmap/cmap_formal.mk
 
 .PHONY: formal formal-all formal-detector formal-no-loss formal-ingest formal-report \
         formal-detector-schedule formal-detector-schedule-cover formal-detector-pipeline \
@@ -36,7 +38,7 @@ formal:
 
 # The level cover takes longest, so it starts first.
 formal-all: formal-detector-level-cover formal-rank formal-detector formal-ingest formal-report \
-            formal-plx-all
+            formal-plx-all formal-cmap-all
 
 # -----------------------------------------------------------------------------
 # Detector chain: no cell lost or duplicated, CUT level
