@@ -1468,13 +1468,15 @@ cmap_step2            Bin steps of two
 cmap_slow_memory      Memory of 1,000 to 4,000 cycles, ready 30%
 cmap_reset_burst      ``pk_cmap`` reset after the fifth W beat of a row write mid-scan, and
                       reconfigured from the first cycle after it
+cmap_reset_slow       As cmap_reset_burst with a memory of 200 to 900 cycles, ready 50%
 cmap_random_init      As cmap_land_point from random initial state
 cmap_two_instances    Two instances on one memory (RS 0 and AB 4, RS 2 and AB 5), the first
                       reset mid-scan while the second runs
 ====================  ============================================================================
 
-``cmap_two_instances`` resets the first instance at a barrier, so that
-reset falls in a burst only by chance.
+``cmap_two_instances`` resets the first instance in the cycle after the AW
+handshake of a row write, so the interconnect must complete the cut burst to
+the shared memory and drop its response.
 
 10.5 Cover points
 -----------------

@@ -83,7 +83,7 @@ class MapCase:
         self.n = n
         self.ab = ab
         self.scene = Scene(self.rng, length)
-        self.items.memory(memory[0], memory[1], memory[2], seed)
+        self.items.memory(memory[0], memory[1], memory[2], memory[3] if len(memory) > 3 else seed)
         self.detector(cmap_mode, m, length)
         self.map_write(cregs.BASE, base)
         self.map_write(cregs.GEOM, cregs.geom(rs, ab))
@@ -371,8 +371,8 @@ def cmap_slow_memory(seed):
     return c
 
 
-def cmap_reset_burst(seed):
-    c = land_scene(MapCase("cmap_reset_burst", seed))
+def cmap_reset_burst(seed, name="cmap_reset_burst", memory=(4, 40, 100)):
+    c = land_scene(MapCase(name, seed, memory=memory))
     c.rotate(2, 16)
     for b in range(6):
         c.group(b, 2)
@@ -386,6 +386,10 @@ def cmap_reset_burst(seed):
         c.group(b, 2)
     c.rotate(3, 16, first_scan=3)
     return c
+
+
+def cmap_reset_slow(seed):
+    return cmap_reset_burst(seed, "cmap_reset_slow", memory=(200, 900, 50, 7))
 
 
 def cmap_random_init(seed):
@@ -408,7 +412,7 @@ def cmap_two_instances(seed):
     for bin_index in range(6):
         a.group(bin_index, 2)
     label = a.after(a.seq - 2)
-    a.items.reset(label, 4)
+    a.items.reset(label, 4, beats=0)
     a.map_write(cregs.GEOM, cregs.geom(0, 4), label)
     a.map_write(cregs.UPDATE, cregs.update(1, 2), label)
     a.map_write(cregs.OFFSET, q610(2.0), label)
@@ -456,6 +460,7 @@ CASES = {
     "cmap_step2": (cmap_step2, 121),
     "cmap_slow_memory": (cmap_slow_memory, 122),
     "cmap_reset_burst": (cmap_reset_burst, 123),
+    "cmap_reset_slow": (cmap_reset_slow, 123),
     "cmap_random_init": (cmap_random_init, 124),
     "cmap_two_instances": (cmap_two_instances, 125),
 }
