@@ -212,6 +212,21 @@ module tb;
     read_expect(ATTR, 32'h0000_007F);
     write_expect(BASE, 32'h0000_1800, 1'b1);
 
+    // BASE against every AB: the map of 2^AB rows of 2 KiB must end at or
+    // below 2^32, so the last legal base is 2^32 - 2^(AB + 11)
+    for (int ab = 4; ab <= 10; ab++) begin
+      logic [31:0] last_base;
+      last_base = 32'(64'h1_0000_0000 - (64'd1 << (ab + 11)));
+      write_expect(BASE, 32'h0, 1'b0);
+      write_expect(GEOM, {20'h0, 4'(ab), 8'h00}, 1'b0);
+      write_expect(BASE, last_base, 1'b0);
+      write_expect(BASE, last_base + 32'h1000, 1'b1);
+      write_expect(BASE, last_base - 32'h1000, 1'b0);
+      write_expect(BASE, 32'hFFFF_F000, 1'b1);
+    end
+    write_expect(BASE, 32'h0, 1'b0);
+    write_expect(GEOM, 32'h0000_0A04, 1'b0);
+
     // BASE against AB 10: the last legal base ends the map at 2^32
     write_expect(BASE, 32'hFFE0_0000, 1'b0);
     write_expect(BASE, 32'hFFE0_1000, 1'b1);
