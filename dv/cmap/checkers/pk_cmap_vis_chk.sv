@@ -46,6 +46,7 @@ module pk_cmap_vis_chk (
     input logic [9:0] dec_buf_tag,
     input logic       dec_buf_ref,
     input logic       dec_buf_eng,
+    input logic       dec_buf_need,
     input logic       clear_apply
 );
 
@@ -107,7 +108,8 @@ module pk_cmap_vis_chk (
   // row, and a visit keeps the count it took.
   wire chk_pend = (slot_v_q[0] && !slot_buf_v_q[0] && (slot_bin_0 == s1_bin_q)) ||
       (slot_v_q[1] && !slot_buf_v_q[1] && (slot_bin_1 == s1_bin_q));
-  wire chk_zero_start = start_now && !match_any && (geo_change || (!cnt_look_valid && !chk_pend));
+  wire chk_zero_start = start_now && (geo_change || (!cnt_look_valid && !chk_pend &&
+      (!match_any || (dec_buf_need && !dec_buf_ref))));
   wire chk_zero_taken = !start_now && vis_complete_q && (vis_cnt_q == 8'd0);
 
   a_mapped_complete :
@@ -149,9 +151,9 @@ module pk_cmap_vis_chk (
 
 endmodule
 
-bind pk_cmap_vis pk_cmap_vis_chk u_pk_cmap_vis_chk (
+bind pk_cmap pk_cmap_vis_chk u_pk_cmap_vis_chk (
     .clk           (clk),
-    .rst_n         (rst_n),
+    .rst_n         (rst_sync_n),
     .rd_cmd_valid  (rd_cmd_valid),
     .rd_cmd_ready  (rd_cmd_ready),
     .rd_cmd_bin    (rd_cmd_bin),
@@ -159,39 +161,40 @@ bind pk_cmap_vis pk_cmap_vis_chk u_pk_cmap_vis_chk (
     .wr_cmd_ready  (wr_cmd_ready),
     .wr_cmd_bin    (wr_cmd_bin),
     .wr_done       (wr_done),
-    .slot_v_q      (slot_v_q),
-    .slot_bin_0    (slot_bin_q[0]),
-    .slot_bin_1    (slot_bin_q[1]),
-    .slot_buf_v_q  (slot_buf_v_q),
-    .slot_buf_0    (slot_buf_q[0]),
-    .slot_buf_1    (slot_buf_q[1]),
-    .eng_buf_q     (eng_buf_q),
-    .wq_have_q     (wq_have_q),
-    .wq_bin_q      (wq_bin_q),
-    .upd_run_q     (upd_run_q),
+    .slot_v_q      (slot_valid),
+    .slot_bin_0    (slot_bin[9:0]),
+    .slot_bin_1    (slot_bin[19:10]),
+    .slot_buf_v_q  (slot_buf_valid),
+    .slot_buf_0    (slot_buf[1:0]),
+    .slot_buf_1    (slot_buf[3:2]),
+    .eng_buf_q     (u_vis.eng_buf_q),
+    .wq_have_q     (wq_have),
+    .wq_bin_q      (wq_bin),
+    .upd_run_q     (own_upd_run),
     .upd_done      (upd_done),
     .upd_start     (upd_start),
-    .upd_eng_own   (eng_own[upd_buf_q]),
-    .head_row_done (head_row_done),
-    .head_wr_busy  (buf_wr_q[head_buf]),
+    .upd_eng_own   (buf_eng[own_upd_buf]),
+    .head_row_done (u_slot.slot_row_done[slot_head]),
+    .head_wr_busy  (buf_wr[u_slot.head_buf]),
     .cell_acc_busy (cell_acc_busy),
-    .slot_head_q   (slot_head_q),
-    .g_live        (g_live),
-    .g_mapped      (g_mapped),
-    .g_acc         (g_acc),
-    .g_acc_sel     (g_acc_sel),
-    .start_now     (start_now),
-    .match_any     (match_any),
+    .slot_head_q   (slot_head),
+    .g_live        (u_vis.g_live),
+    .g_mapped      (u_vis.g_mapped),
+    .g_acc         (u_vis.g_acc),
+    .g_acc_sel     (u_vis.g_acc_sel),
+    .start_now     (u_vis.start_now),
+    .match_any     (u_vis.match_any),
     .cnt_look_valid(cnt_look_valid),
-    .geo_change    (geo_change),
-    .vis_complete_q(vis_complete_q),
-    .vis_cnt_q     (vis_cnt_q),
-    .s1_bin_q      (s1_bin_q),
-    .dec_buf_full  (buf_full_q[g_buf]),
-    .dec_buf_err   (buf_err_q[g_buf]),
-    .dec_buf_tagv  (buf_tagv_q[g_buf]),
-    .dec_buf_tag   (buf_tag_q[g_buf]),
-    .dec_buf_ref   (ref_now[g_buf]),
-    .dec_buf_eng   (eng_own[g_buf]),
-    .clear_apply   (clear_apply)
+    .geo_change    (u_vis.geo_change),
+    .vis_complete_q(u_vis.vis_complete_q),
+    .vis_cnt_q     (u_vis.vis_cnt_q),
+    .s1_bin_q      (u_vis.s1_bin_q),
+    .dec_buf_full  (buf_full[u_vis.g_buf]),
+    .dec_buf_err   (buf_err[u_vis.g_buf]),
+    .dec_buf_tagv  (u_vis.buf_tagv_q[u_vis.g_buf]),
+    .dec_buf_tag   (u_vis.buf_tag_q[u_vis.g_buf]),
+    .dec_buf_ref   (u_vis.ref_now[u_vis.g_buf]),
+    .dec_buf_eng   (buf_eng[u_vis.g_buf]),
+    .dec_buf_need  (buf_need[u_vis.g_buf]),
+    .clear_apply   (vis_clear)
 );
