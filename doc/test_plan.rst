@@ -1549,3 +1549,26 @@ K      g   sigma  OFFSET  Cells    Measured  Closed form  Standard error
 
 Every point falls within three standard errors. The chained cases have not
 yet run, because the testbench and the RTL are not yet merged.
+
+10.8 Rate
+---------
+
+``make perf-cmap`` plays steady rotations against a memory of 1,000 cycles
+with ready at 50%, learns for two scans and then counts the groups mapped.
+Every run must also pass the clutter map checker. Groups at the repetition
+interval must all be mapped, and back-to-back groups at L = 64 (589 cycles)
+may be left unmapped, which the run reports. Mapped and unmapped count the
+groups after learning. The results of a run in
+Verilator are given in the table below. The simulator's run has not been
+made.
+
+=================  =====  ==  ====  ===============  ======  ========
+Run                L      RS  Step  Interval (clk)   Mapped  Unmapped
+=================  =====  ==  ====  ===============  ======  ========
+l64_step1          64     0   1     2,000            32      0
+l64_step2          64     0   2     2,000            32      0
+l4096_step1        4,096  2   1     40,000           16      0
+l4096_step2        4,096  2   2     40,000           16      0
+l64_b2b_step1      64     0   1     589              7       25
+l64_b2b_step2      64     0   2     589              5       27
+=================  =====  ==  ====  ===============  ======  ========
