@@ -1558,9 +1558,8 @@ with ready at 50%, learns for two scans and then counts the groups mapped.
 Every run must also pass the clutter map checker. Groups at the repetition
 interval must all be mapped, and back-to-back groups at L = 64 (589 cycles)
 may be left unmapped, which the run reports. Mapped and unmapped count the
-groups after learning. The results of a run in
-Verilator are given in the table below. The simulator's run has not been
-made.
+groups after learning. The results of a run in Verilator are given in the
+table below. The simulator's run has not been made.
 
 =================  =====  ==  ====  ===============  ======  ========
 Run                L      RS  Step  Interval (clk)   Mapped  Unmapped
