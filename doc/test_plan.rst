@@ -1346,6 +1346,11 @@ the case and the log and replays the log through the clutter map model
 every tap level, every return, every decision and record, the counters and
 the final memory image bit for bit, prints ``TB FAIL`` lines and exits 1 on
 any difference or unreadable line, and prints ``TB PASS <case>`` otherwise.
+It lists up to 40 differences, of which up to 12 are records, so that one
+fault does not hide another. The record stream is aligned with the expected
+one, so a lost or extra record is reported as such. A record's trigger time
+is the time base that ``pk_cfar`` latched at the trigger pulse of its group,
+taken from the log.
 
 The model is given which groups were mapped and accumulated and which
 visits had read errors, because these depend on memory timing. From them it
@@ -1355,6 +1360,8 @@ mapped group is followed by mapped groups in its visit, no group is mapped
 from a row read with an error, and flagged and oversize groups are never
 accumulated. The rule that a group is unmapped only when its row was not
 complete at its first cell is checked in SystemVerilog by a bound checker.
+The testbench counts the failures of its bound checkers and of the memory
+model, and its own pass line is printed only when there were none.
 
 10.2 Case files
 ---------------
@@ -1377,8 +1384,12 @@ RERR <bin> <n> [<beat>]                   Error response on beat <beat> (default
                                           n-th row read of <bin>, counted from 0
 WERR <bin> <n> [<burst>]                  Error response on burst <burst> (default 0) of the
                                           n-th row write of <bin>
-RST <label> <hold>                        Reset ``pk_cmap`` and its memory port for <hold>
-                                          cycles when <label> is reached
+RST <label> <hold> [<beats>]              Reset ``pk_cmap`` and its memory port for <hold>
+                                          cycles when <label> is reached. With <beats>, the
+                                          reset waits for the next write burst and is
+                                          asserted in the cycle after its AW handshake (0)
+                                          or after <beats> W beats that are not the last of
+                                          their burst
 OPT random_init 1                         Run from random initial state
 ========================================  =====================================================
 
@@ -1405,6 +1416,8 @@ D <cycle> <seq> <range> <hit> <level hex> <threshold hex>   Decision port
 R <beat0 hex> <beat1 hex> <beat2 hex>                       Record on the report stream
 E <cycle> <R|W> <bin> <resp>                                Error response given, at its handshake
 X <cycle>                                                   ``pk_cmap`` reset asserted
+P <cycle> <time base hex>                                   Trigger pulse seen by ``pk_cfar``, with
+                                                            the time base it latches
 C <name> <value>                                            Counter read once the memory is idle
 Z <addr hex> <data hex>                                     Final memory word, for every word that
                                                             the map wrote
@@ -1449,15 +1462,17 @@ cmap_k0               K = 0, LEARN 1, a moving target
 cmap_wrap             Scans across azimuth 0 (bins 12 to 15 and 0 to 3)
 cmap_step2            Bin steps of two
 cmap_slow_memory      Memory of 1,000 to 4,000 cycles, ready 30%
-cmap_reset_burst      ``pk_cmap`` reset mid-scan, reconfigured from the first cycle after it
+cmap_reset_burst      ``pk_cmap`` reset after the fifth W beat of a row write mid-scan, and
+                      reconfigured from the first cycle after it
+cmap_reset_slow       As cmap_reset_burst with a memory of 200 to 900 cycles, ready 50%
 cmap_random_init      As cmap_land_point from random initial state
 cmap_two_instances    Two instances on one memory (RS 0 and AB 4, RS 2 and AB 5), the first
                       reset mid-scan while the second runs
 ====================  ============================================================================
 
-``cmap_reset_burst`` and ``cmap_two_instances`` reset the block at a
-barrier, so the reset falls in a burst only by chance. An item that places
-the reset on a chosen write burst is still to be added.
+``cmap_two_instances`` resets the first instance in the cycle after the AW
+handshake of a row write, so the interconnect must complete the cut burst to
+the shared memory and drop its response.
 
 10.5 Cover points
 -----------------
@@ -1534,3 +1549,25 @@ K      g   sigma  OFFSET  Cells    Measured  Closed form  Standard error
 
 Every point falls within three standard errors. The chained cases have not
 yet run, because the testbench and the RTL are not yet merged.
+
+10.8 Rate
+---------
+
+``make perf-cmap`` plays steady rotations against a memory of 1,000 cycles
+with ready at 50%, learns for two scans and then counts the groups mapped.
+Every run must also pass the clutter map checker. Groups at the repetition
+interval must all be mapped, and back-to-back groups at L = 64 (589 cycles)
+may be left unmapped, which the run reports. Mapped and unmapped count the
+groups after learning. The results of a run in Verilator are given in the
+table below. The simulator's run has not been made.
+
+=================  =====  ==  ====  ===============  ======  ========
+Run                L      RS  Step  Interval (clk)   Mapped  Unmapped
+=================  =====  ==  ====  ===============  ======  ========
+l64_step1          64     0   1     2,000            32      0
+l64_step2          64     0   2     2,000            32      0
+l4096_step1        4,096  2   1     40,000           16      0
+l4096_step2        4,096  2   2     40,000           16      0
+l64_b2b_step1      64     0   1     589              7       25
+l64_b2b_step2      64     0   2     589              5       27
+=================  =====  ==  ====  ===============  ======  ========
