@@ -262,19 +262,26 @@ module pk_cmap_axi (
   assign rd_done_bin = rd_bin_q;
   assign rd_done_err = rd_err_q;
 
-  // Bursts in flight, reserved when the address is loaded
+  // Bursts in flight, reserved when the address is loaded. The counters of
+  // this engine take their hold value explicitly, because exclusive loads
+  // left implicit give an unknown default in the equivalence reference.
+  reg [OUT_W-1:0] rd_out_nx;
+
+  always @(*) begin
+    rd_out_nx = rd_out_q;
+    if (ar_load && !r_burst_end) begin
+      rd_out_nx = rd_out_q + 1'b1;
+    end else if (r_burst_end && !ar_load) begin
+      rd_out_nx = rd_out_q - 1'b1;
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rd_out_q     <= {OUT_W{1'b0}};
       rd_inburst_q <= {INBURST_W{1'b0}};
     end else begin
-      case ({
-        ar_load, r_burst_end
-      })
-        2'b10:   rd_out_q <= rd_out_q + 1'b1;
-        2'b01:   rd_out_q <= rd_out_q - 1'b1;
-        default: ;
-      endcase
+      rd_out_q <= rd_out_nx;
       if (r_burst_end) begin
         rd_inburst_q <= {INBURST_W{1'b0}};
       end else if (r_take) begin
@@ -285,6 +292,16 @@ module pk_cmap_axi (
 
   // Beat to the row buffer
   reg [BEAT_W-1:0] rd_index_q;
+  reg [BEAT_W-1:0] rd_index_nx;
+
+  always @(*) begin
+    rd_index_nx = rd_index_q;
+    if (rd_cmd_take) begin
+      rd_index_nx = {BEAT_W{1'b0}};
+    end else if (r_take) begin
+      rd_index_nx = rd_index_q + 1'b1;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -294,12 +311,10 @@ module pk_cmap_axi (
       rd_index_q    <= {BEAT_W{1'b0}};
     end else begin
       rd_beat_valid <= r_take;
-      if (rd_cmd_take) begin
-        rd_index_q <= {BEAT_W{1'b0}};
-      end else if (r_take) begin
+      rd_index_q    <= rd_index_nx;
+      if (!rd_cmd_take && r_take) begin
         rd_beat_data  <= m_axi_rdata;
         rd_beat_index <= rd_index_q;
-        rd_index_q    <= rd_index_q + 1'b1;
       end
     end
   end
@@ -401,17 +416,22 @@ module pk_cmap_axi (
   assign wr_done_err = wr_err_q;
 
   // Bursts awaiting their response, reserved when the address is loaded
+  reg [OUT_W-1:0] wr_out_nx;
+
+  always @(*) begin
+    wr_out_nx = wr_out_q;
+    if (aw_load && !b_hs) begin
+      wr_out_nx = wr_out_q + 1'b1;
+    end else if (b_hs && !aw_load) begin
+      wr_out_nx = wr_out_q - 1'b1;
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wr_out_q <= {OUT_W{1'b0}};
     end else begin
-      case ({
-        aw_load, b_hs
-      })
-        2'b10:   wr_out_q <= wr_out_q + 1'b1;
-        2'b01:   wr_out_q <= wr_out_q - 1'b1;
-        default: ;
-      endcase
+      wr_out_q <= wr_out_nx;
     end
   end
 
@@ -436,39 +456,47 @@ module pk_cmap_axi (
   reg fetch_pend_q;
   reg [WQ_W-1:0] wq_used_q;
 
+  reg [BEATS_W-1:0] fetch_left_nx;
+  reg [BEAT_W-1:0] fetch_index_nx;
+  reg [WQ_W-1:0] wq_used_nx;
+
   wire fetch_take = wr_fetch_valid && wr_fetch_ready;
 
   assign wr_fetch_valid = wr_active_q && (fetch_left_q != 0) && (wq_used_q != WQ_FULL);
   assign wr_fetch_index = fetch_index_q;
+
+  always @(*) begin
+    fetch_left_nx  = fetch_left_q;
+    fetch_index_nx = fetch_index_q;
+    if (wr_cmd_take) begin
+      fetch_left_nx  = wr_cmd_beats;
+      fetch_index_nx = {BEAT_W{1'b0}};
+    end else if (fetch_take) begin
+      fetch_left_nx  = fetch_left_q - 1'b1;
+      fetch_index_nx = fetch_index_q + 1'b1;
+    end
+  end
+
+  always @(*) begin
+    wq_used_nx = wq_used_q;
+    if (fetch_take && !w_hs) begin
+      wq_used_nx = wq_used_q + 1'b1;
+    end else if (w_hs && !fetch_take) begin
+      wq_used_nx = wq_used_q - 1'b1;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fetch_left_q  <= {BEATS_W{1'b0}};
       fetch_index_q <= {BEAT_W{1'b0}};
       fetch_pend_q  <= 1'b0;
+      wq_used_q     <= {WQ_W{1'b0}};
     end else begin
-      fetch_pend_q <= fetch_take;
-      if (wr_cmd_take) begin
-        fetch_left_q  <= wr_cmd_beats;
-        fetch_index_q <= {BEAT_W{1'b0}};
-      end else if (fetch_take) begin
-        fetch_left_q  <= fetch_left_q - 1'b1;
-        fetch_index_q <= fetch_index_q + 1'b1;
-      end
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wq_used_q <= {WQ_W{1'b0}};
-    end else begin
-      case ({
-        fetch_take, w_hs
-      })
-        2'b10:   wq_used_q <= wq_used_q + 1'b1;
-        2'b01:   wq_used_q <= wq_used_q - 1'b1;
-        default: ;
-      endcase
+      fetch_pend_q  <= fetch_take;
+      fetch_left_q  <= fetch_left_nx;
+      fetch_index_q <= fetch_index_nx;
+      wq_used_q     <= wq_used_nx;
     end
   end
 
