@@ -16,6 +16,17 @@ with them bit for bit, together with the register reads and ``pslverr``
 values that the case expects. The port checker and the unit checkers run
 their assertions throughout.
 
+Every case also checks the clutter map tap. The model writes the group
+fields of every sweep (``tap_exp.txt``), and each tap beat is compared with
+the next expected cell (sequence number, range, level, first and last) and
+with its group's L, M, azimuth, SHORT and lost flags. A responder in the
+testbench stands in for the clutter map. It answers every tap beat exactly
+PK_CMAP_LAT cycles later from the case's return plan (``map.txt``, one line
+per cell with sequence number, range, validity and threshold), and drives
+``map_valid`` low and a random threshold in every other cycle. A case without
+a plan gets no valid return, which is the tied-low return of a detector
+without a map.
+
 Each feature has a cover point in the bound checker ``pk_cfar_cov``. ``make
 coverage`` runs every case on a coverage build, merges the runs, and fails
 when line or branch coverage of ``rtl/`` is below 90%, an exclusion lacks a
@@ -130,6 +141,43 @@ recip_depths           Reciprocal entries 37 to 44, in CA at N = 40, 42 and
                        44 and in ACCAD forward at depths 37 to 43
 thr_saturation         Thresholds of every mode saturated at 0xFFFF
 =====================  =======================================================
+
+2.5 Clutter map link
+--------------------
+
+The case ``cmap_modes`` runs sweeps of L = 64 in CMAP_MODE 0, 1 and 2, in CA,
+OS, ACCAD and EXC, at M = 1 and 2. Its return plan gives some groups a
+valid return and others an invalid one, in which case the thresholds are
+still driven and must be ignored. The map thresholds of a valid group are
+drawn per cell from the CFAR threshold, one above and one below it, the cell
+level and one either side of it, 0, 0xFFFF and random codes, so that both
+choices of mode 1, ties included, and both hit outcomes of the map
+threshold occur. A write of CMAP_MODE 3 is refused and both DET_CFG and
+ACT_CFG read back unchanged. At the end, mode 1 is committed while the
+detector runs a sweep in mode 2, and the next group takes the new mode.
+Decisions, thresholds and the MAP bit of every record are checked against
+the model, and mode 0 with a valid return gives the decisions of the CFAR
+detector alone.
+
+=====================  ==================  ===================================
+Cover point            Case                Feature
+=====================  ==================  ===================================
+c_cmap_cfar_valid      cmap_modes          Valid return in mode 0, ignored
+c_cmap_max_valid       cmap_modes          Valid return in mode 1
+c_cmap_map_valid       cmap_modes          Valid return in mode 2
+c_cmap_max_map         cmap_modes          Mode 1 takes the map threshold
+c_cmap_max_cfar        cmap_modes          Mode 1 keeps the CFAR threshold
+c_cmap_invalid         cmap_modes          Invalid return in mode 1 or 2
+c_map_return           cmap_modes          Return beat at the port
+c_tap_sweep_end        smoke_ca            Last tap beat of a sweep
+=====================  ==================  ===================================
+
+The port checker asserts the tap protocol in every run: beats exactly 8
+cycles apart within a sweep, ``tap_first`` and ``tap_last`` at ranges 0 and
+L-1, ranges in order, the group fields constant over a sweep, sequence
+numbers in order, and the decision of each tapped cell 43 cycles after its
+tap beat with the same range, level and sequence number. It also asserts
+that ``map_valid`` is high only PK_CMAP_LAT cycles after a tap beat.
 
 3 Input and integration
 =======================
@@ -1302,6 +1350,11 @@ the case and the log and replays the log through the clutter map model
 every tap level, every return, every decision and record, the counters and
 the final memory image bit for bit, prints ``TB FAIL`` lines and exits 1 on
 any difference or unreadable line, and prints ``TB PASS <case>`` otherwise.
+It lists up to 40 differences, of which up to 12 are records, so that one
+fault does not hide another. The record stream is aligned with the expected
+one, so a lost or extra record is reported as such. A record's trigger time
+is the time base that ``pk_cfar`` latched at the trigger pulse of its group,
+taken from the log.
 
 The model is given which groups were mapped and accumulated and which
 visits had read errors, because these depend on memory timing. From them it
@@ -1311,6 +1364,8 @@ mapped group is followed by mapped groups in its visit, no group is mapped
 from a row read with an error, and flagged and oversize groups are never
 accumulated. The rule that a group is unmapped only when its row was not
 complete at its first cell is checked in SystemVerilog by a bound checker.
+The testbench counts the failures of its bound checkers and of the memory
+model, and its own pass line is printed only when there were none.
 
 10.2 Case files
 ---------------
@@ -1333,8 +1388,12 @@ RERR <bin> <n> [<beat>]                   Error response on beat <beat> (default
                                           n-th row read of <bin>, counted from 0
 WERR <bin> <n> [<burst>]                  Error response on burst <burst> (default 0) of the
                                           n-th row write of <bin>
-RST <label> <hold>                        Reset ``pk_cmap`` and its memory port for <hold>
-                                          cycles when <label> is reached
+RST <label> <hold> [<beats>]              Reset ``pk_cmap`` and its memory port for <hold>
+                                          cycles when <label> is reached. With <beats>, the
+                                          reset waits for the next write burst and is
+                                          asserted in the cycle after its AW handshake (0)
+                                          or after <beats> W beats that are not the last of
+                                          their burst
 OPT random_init 1                         Run from random initial state
 ========================================  =====================================================
 
@@ -1361,6 +1420,8 @@ D <cycle> <seq> <range> <hit> <level hex> <threshold hex>   Decision port
 R <beat0 hex> <beat1 hex> <beat2 hex>                       Record on the report stream
 E <cycle> <R|W> <bin> <resp>                                Error response given, at its handshake
 X <cycle>                                                   ``pk_cmap`` reset asserted
+P <cycle> <time base hex>                                   Trigger pulse seen by ``pk_cfar``, with
+                                                            the time base it latches
 C <name> <value>                                            Counter read once the memory is idle
 Z <addr hex> <data hex>                                     Final memory word, for every word that
                                                             the map wrote
@@ -1405,15 +1466,15 @@ cmap_k0               K = 0, LEARN 1, a moving target
 cmap_wrap             Scans across azimuth 0 (bins 12 to 15 and 0 to 3)
 cmap_step2            Bin steps of two
 cmap_slow_memory      Memory of 1,000 to 4,000 cycles, ready 30%
-cmap_reset_burst      ``pk_cmap`` reset mid-scan, reconfigured from the first cycle after it
+cmap_reset_burst      ``pk_cmap`` reset after the fifth W beat of a row write mid-scan, and
+                      reconfigured from the first cycle after it
 cmap_random_init      As cmap_land_point from random initial state
 cmap_two_instances    Two instances on one memory (RS 0 and AB 4, RS 2 and AB 5), the first
                       reset mid-scan while the second runs
 ====================  ============================================================================
 
-``cmap_reset_burst`` and ``cmap_two_instances`` reset the block at a
-barrier, so the reset falls in a burst only by chance. An item that places
-the reset on a chosen write burst is still to be added.
+``cmap_two_instances`` resets the first instance at a barrier, so that
+reset falls in a burst only by chance.
 
 10.5 Cover points
 -----------------
