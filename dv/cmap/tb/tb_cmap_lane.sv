@@ -188,7 +188,12 @@ module tb_cmap_lane #(
   logic [ 3:0] m_axi_arcache;
   logic [ 2:0] m_axi_arprot;
 
+  // The gate-level build runs the netlist, with an RTL copy for the probes.
+`ifdef PK_CMAP_GATE
+  tb_cmap_gate u_cmap (
+`else
   pk_cmap u_cmap (
+`endif
       .clk          (clk),
       .rst_n        (cmap_rst_n),
       .tap_valid    (tap_valid),
