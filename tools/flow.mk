@@ -203,6 +203,27 @@ gate-plx: $(PLX_SUMMARY)
 	dv/tb/run_case.sh $(PLX_GATE_DIR)/gate_$(PLX_GATE_CASE).log \
 	    $(call gate_sim_run,-f dv/plx/tb/tb_gate_plx.f $(PLX_SYNTH_DIR)/pk_plx.v,tb_plx,$(PLX_GATE_SEED),+case=$(PLX_GATE_DIR)/$(PLX_GATE_CASE) +seed=$(PLX_GATE_SEED) +test=case,$(IHP_PLX_SRAM_MODELS))
 
+# The clutter map's netlist of synth-cmap runs one chained case in the same
+# way. The netlist has lost the group and visit probes that the checker
+# replays, so it is renamed and runs beside an RTL copy of pk_cmap on the same
+# inputs, which supplies them. Every output of the netlist must match the
+# copy, and its control outputs must be known once reset is released.
+CMAP_GATE_DIR  ?= $(BUILD_DIR)/gate/cmap
+CMAP_GATE_CASE ?= cmap_land_point
+CMAP_GATE_SEED ?= 1
+CMAP_GATE_NET  := $(CMAP_GATE_DIR)/pk_cmap_net.v
+CMAP_GATE_LOG  := $(CMAP_GATE_DIR)/gate_$(CMAP_GATE_CASE)
+
+.PHONY: gate-cmap
+
+gate-cmap: $(CMAP_SUMMARY)
+	@$(SIM_TOOL_CHECK) || { echo "simulator not found"; exit 1; }
+	@rm -rf $(CMAP_GATE_DIR) && mkdir -p $(CMAP_GATE_DIR)
+	sed 's/^module pk_cmap(/module pk_cmap_net(/' $(CMAP_SYNTH_DIR)/pk_cmap.v >$(CMAP_GATE_NET)
+	@grep -q '^module pk_cmap_net(' $(CMAP_GATE_NET) || { echo "no pk_cmap module in $(CMAP_SYNTH_DIR)/pk_cmap.v"; exit 1; }
+	PYTHONPATH=dv/model $(PYTHON) dv/model/gen_cmap_case.py $(CMAP_GATE_CASE) --out $(CMAP_GATE_DIR)
+	dv/tb/run_case.sh $(CMAP_GATE_LOG).out sh -c "$(call gate_sim_run,-f dv/cmap/tb/tb_gate_cmap.f $(CMAP_GATE_NET),tb_cmap,$(CMAP_GATE_SEED),+case=$(CMAP_GATE_DIR)/$(CMAP_GATE_CASE) +seed=$(CMAP_GATE_SEED) +log=$(CMAP_GATE_LOG).log,$(IHP_PLX_SRAM_MODELS)) && $(PYTHON) dv/cmap/cmap_check.py $(CMAP_GATE_DIR)/$(CMAP_GATE_CASE) $(CMAP_GATE_LOG).log"
+
 # -----------------------------------------------------------------------------
 # Plot extractor netlist against its RTL
 # -----------------------------------------------------------------------------
