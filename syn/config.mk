@@ -61,12 +61,14 @@ export HOLD_SLACK_MARGIN    = 0.2
 # Other units with macros get a fixed die each (width and height in um), with
 # the macros in rows at its bottom. Units with many macros (MACRO_COLUMNS) get
 # them in columns along both sides instead, because routes from the channels
-# between stacked rows had to squeeze between the macros.
+# between stacked rows had to squeeze between the macros. In rows, the third
+# row of the clutter map left only gaps of 40 to 50 um for those routes, and
+# its global route failed on congestion there.
 MACRO_DIE_pk_plx_in  = 1400 700
 MACRO_DIE_pk_plx_fin = 800 800
 MACRO_DIE_pk_plx_asc = 2700 1900
 MACRO_DIE_pk_cmap    = 2000 1800
-MACRO_COLUMNS        = pk_plx_asc
+MACRO_COLUMNS        = pk_plx_asc pk_cmap
 
 ifneq ($(filter pk_cfar pk_ing,$(PNR_TOP)),)
 export DIE_AREA            = 0 0 1500 1560
