@@ -536,7 +536,9 @@ module pk_cmap_vis (
     match_idx = {BUF_W{1'b0}};
     match     = {NS{1'b0}};
     ref_now   = {NS{1'b0}};
-    for (i = 0; i < NB; i = i + 1) begin
+    // Over the whole index space, so that no read by match_idx meets an
+    // entry that this block leaves unassigned
+    for (i = 0; i < NS; i = i + 1) begin
       match[i]   = !geo_change && buf_tagv_q[i] && (buf_tag_q[i] == s1_bin_q) && !release_now[i];
       ref_now[i] = slot_ref[i] || (hand_over && cur_link[i]);
       if (match[i]) begin
