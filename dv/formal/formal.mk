@@ -14,7 +14,8 @@
 #   report            N = 8, detection FIFO of 4 records, summary queue of 2
 #   plx               PLOT_MAX = 8 (association, input, run and list reader),
 #                     PLOT_MAX = 4 (association, id pool and report unit),
-#                     PLOT_MAX = 2 (id budget across association and report)
+#                     PLOT_MAX = 2 (id budget across association and report,
+#                     three passes to a merge at a full close queue)
 
 FORMAL_DIR   ?= $(BUILD_DIR)/formal
 FORMAL_JOBS  ?= 8

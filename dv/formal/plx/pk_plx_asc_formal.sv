@@ -6,6 +6,8 @@ module pk_plx_asc_formal #(
     parameter PLOT_MAX   = 8,
     parameter PART       = 0,
     parameter RANGE_ENDS = 0,
+    parameter DATA_FREE  = 0,
+    parameter PLAN       = 0,
     parameter ID_W       = $clog2(PLOT_MAX) + 1
 ) (
     input logic clk,
@@ -298,14 +300,51 @@ module pk_plx_asc_formal #(
     end
   end
 
+  // With PLAN set, the items follow one order of kinds over three passes and
+  // each is offered as soon as it may be, with no id returns and no flush.
+  // Every other input stays free. The close queue then fills in the second
+  // pass and a merge meets it in the third.
+  localparam PLAN_ITEMS = 13;
+  localparam [2*PLAN_ITEMS-1:0] PLAN_KINDS = {
+    KIND_END, KIND_RUN, KIND_RUN, KIND_RUN, KIND_START,
+    KIND_END, KIND_RUN, KIND_RUN, KIND_START,
+    KIND_END, KIND_RUN, KIND_RUN, KIND_START
+  };
+
+  logic [3:0] plan_item_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      plan_item_q <= '0;
+    end else if (run_take && plan_item_q != 4'(PLAN_ITEMS)) begin
+      plan_item_q <= plan_item_q + 1'b1;
+    end
+  end
+
+  wire [1:0] plan_kind = PLAN_KINDS[2*plan_item_q+:2];
+  wire plan_ready = (plan_kind == KIND_START) ? (!env_sweep_q && !env_flush_q) :
+      (env_sweep_q && !env_ended_q && asc_bq_loaded);
+
+  always_comb begin
+    if (PLAN) begin
+      assume (!in_flush && !fin_id_free);
+      if (plan_item_q != 4'(PLAN_ITEMS)) begin
+        if (run_valid) assume (run_kind == plan_kind);
+        if (plan_ready) assume (run_valid);
+      end
+    end
+  end
+
   always_comb begin
     if (run_valid && run_kind == KIND_START) assume (!env_sweep_q && !env_flush_q && !in_flush);
     if (run_valid && run_kind != KIND_START) assume (env_sweep_q && !env_ended_q && asc_bq_loaded);
     if (in_flush) assume (asc_idle && !env_sweep_q && !env_flush_q);
     assume (run_kind != 2'd3);
 
-    // runs rise, stay inside the live boundaries and hold their cells
-    if (run_valid && run_kind == KIND_RUN) begin
+    // Runs rise, stay inside the live boundaries and hold their cells. With
+    // DATA_FREE set the proof cuts every range, age and extent comparison, so
+    // these assumptions on ranges are left out.
+    if (!DATA_FREE && run_valid && run_kind == KIND_RUN) begin
       assume (run_lo <= run_hi);
       assume ({1'b0, run_lo} >= env_floor_q);
       assume (!asc_bq_valid || run_hi <= asc_bq_pos);
@@ -316,7 +355,9 @@ module pk_plx_asc_formal #(
 
     // a boundary is popped only once the runs have passed it
     if (run_bq_pop) assume (asc_bq_valid && asc_bq_loaded && env_sweep_q && !env_ended_q);
-    if (run_bq_pop && env_run_seen_q) assume ({1'b0, asc_bq_pos} + 1'b1 >= env_floor_q);
+    if (!DATA_FREE && run_bq_pop && env_run_seen_q) begin
+      assume ({1'b0, asc_bq_pos} + 1'b1 >= env_floor_q);
+    end
 
     // legal sweep fields and configuration
     assume (in_sw_elapsed != '0);
@@ -328,7 +369,7 @@ module pk_plx_asc_formal #(
     // Runs lie in the first and last eight cells only. The last cells keep
     // the touch test where hi + GAP_R + 1 passes the top of the range, and
     // the proof goes deeper.
-    if (RANGE_ENDS) begin
+    if (RANGE_ENDS && !DATA_FREE) begin
       assume (run_lo[PLX_RNG_W-1:3] == '0 || run_lo[PLX_RNG_W-1:3] == '1);
       assume (run_hi[PLX_RNG_W-1:3] == '0 || run_hi[PLX_RNG_W-1:3] == '1);
     end
@@ -337,12 +378,15 @@ module pk_plx_asc_formal #(
   always_ff @(posedge clk) begin
     if (rst_n && !init_q) begin
       if ($past(run_valid && !asc_run_ready && rst_n)) begin
-        assume (run_valid && run_kind == $past(run_kind) && run_lo == $past(run_lo) &&
+        assume (run_valid && run_kind == $past(run_kind) && run_new_cut == $past(run_new_cut));
+      end
+      if (!DATA_FREE && $past(run_valid && !asc_run_ready && rst_n)) begin
+        assume (run_lo == $past(run_lo) &&
                 run_hi == $past(run_hi) && run_cells == $past(run_cells) &&
                 run_sw == $past(run_sw) && run_swr == $past(run_swr) &&
                 run_peak == $past(run_peak) && run_peak_range == $past(run_peak_range) &&
                 run_cut_lo == $past(run_cut_lo) && run_cut_hi == $past(run_cut_hi) &&
-                run_new_cut == $past(run_new_cut) && run_incomplete == $past(run_incomplete));
+                run_incomplete == $past(run_incomplete));
       end
     end
   end
@@ -403,15 +447,36 @@ module pk_plx_asc_formal #(
       !u_asc.fin_s3 && u_asc.u_end.e_slot_s4 == '0 && u_asc.u_end.e_slot_s5 == '0 &&
       !u_asc.u_end.e_tail_q && !u_asc.u_end.e_split_hold_q && !u_asc.u_end.e_held_q;
 
+  // Sequencing, pool and close port (PART 3 holds these alone)
+  generate
+    if (PART == 0 || PART == 3) begin : g_seq
+      always_ff @(posedge clk) begin
+        if (rst_n) begin
+          a_pass_flush : assert (!(u_asc.asc_busy_q && u_asc.asc_flushing_q));
+          a_pass_active : assert (!u_asc.u_pass.asc_active_q || u_asc.asc_busy_q);
+          if (!u_asc.asc_busy_q) a_pipe_empty : assert (pipe_empty);
+          a_one_free : assert (!(merge_free && asc_dropped));
+          a_pool_bound : assert (u_asc.u_ids.ids_cnt_q <= 4'd8);
+          a_ids_ret_ready : assert (!asc_id_ready || u_asc.u_ids.ids_cnt_q <= 4'd5);
+          a_ids_count : assert (u_asc.u_ids.ids_count_q <= IDS);
+          a_ids_counting : assert (!u_asc.u_ids.ids_counting ||
+                                   (u_asc.u_ids.ids_rd_ptr_q == '0 && !u_asc.u_ids.ids_inflight_q));
+          a_ids_inflight : assert (!u_asc.u_ids.ids_inflight_q || u_asc.u_ids.ids_cnt_q <= 4'd5);
+          a_push_room : assert (!close_req || fin_cq_full || asc_cq_push);
+          a_drop_full : assert (!close_req || !fin_cq_full ||
+                                (asc_dropped && !asc_cq_push && u_asc.u_ids.free_valid &&
+                                 u_asc.u_ids.free_id == close_id));
+        end
+      end
+    end
+  endgenerate
+
   generate
     if (PART == 0) begin : g_ids
       always_ff @(posedge clk) begin
         if (rst_n) begin
-          a_pass_flush : assert (!(u_asc.asc_busy_q && u_asc.asc_flushing_q));
           a_bank_counts : assert (u_asc.asc_lst_cnt_q <= PLOT_MAX && u_asc.asc_lst_wr_ptr_q <= PLOT_MAX &&
                                   u_asc.asc_bq_wr_ptr_q <= PLOT_MAX);
-          a_pass_active : assert (!u_asc.u_pass.asc_active_q || u_asc.asc_busy_q);
-          if (!u_asc.asc_busy_q) a_pipe_empty : assert (pipe_empty);
         end
       end
 
@@ -420,17 +485,10 @@ module pk_plx_asc_formal #(
           a_alloc_free : assert (!id_alloc || own_q[alloc_id] == OWN_FREE);
           a_close_open : assert (!close_req || own_q[close_id] == OWN_OPEN);
           a_merge_open : assert (!merge_free || own_q[merge_id] == OWN_OPEN);
-          a_one_free : assert (!(merge_free && asc_dropped));
           a_alloc_avail : assert (!id_alloc || u_asc.u_ids.avail);
-          a_pool_bound : assert (u_asc.u_ids.ids_cnt_q <= 4'd8);
           a_spill_bound : assert (spill_used <= IDS);
           if (asc_idle) a_open_owned : assert (asc_open == open_cnt);
           a_open_bound : assert (asc_open <= PLOT_MAX);
-          a_ids_ret_ready : assert (!asc_id_ready || u_asc.u_ids.ids_cnt_q <= 4'd5);
-          a_ids_count : assert (u_asc.u_ids.ids_count_q <= IDS);
-          a_ids_counting : assert (!u_asc.u_ids.ids_counting ||
-                                   (u_asc.u_ids.ids_rd_ptr_q == '0 && !u_asc.u_ids.ids_inflight_q));
-          a_ids_inflight : assert (!u_asc.u_ids.ids_inflight_q || u_asc.u_ids.ids_cnt_q <= 4'd5);
         end
       end
 
@@ -444,10 +502,6 @@ module pk_plx_asc_formal #(
           a_open_ids : assert (open_cnt <= PLOT_MAX);
           a_closed_ids : assert (closed_cnt <= PLOT_MAX);
           a_open_ids_count : assert (asc_open == open_cnt);
-          a_push_room : assert (!close_req || fin_cq_full || asc_cq_push);
-          a_drop_full : assert (!close_req || !fin_cq_full ||
-                                (asc_dropped && !asc_cq_push && u_asc.u_ids.free_valid &&
-                                 u_asc.u_ids.free_id == close_id));
         end
       end
 
@@ -469,29 +523,51 @@ module pk_plx_asc_formal #(
   // ---------------------------------------------------------------------------
   logic [1:0] passes_q;
   logic [IDS-1:0] closed_once_q;
+  logic [IDS-1:0] room_q;
 
+  // An id that a merge gave back while PLOT_MAX plots were open and the
+  // close queue was full
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       passes_q      <= '0;
       closed_once_q <= '0;
+      room_q        <= '0;
     end else begin
       if (asc_pass_done && passes_q != 2'd3) passes_q <= passes_q + 1'b1;
       if (asc_cq_push) closed_once_q[close_id] <= 1'b1;
+      if (id_alloc) room_q[alloc_id] <= 1'b0;
+      if (merge_free && fin_cq_full && asc_open == PLOT_MAX) room_q[merge_id] <= 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
     if (rst_n) begin
-      c_pass : cover (asc_pass_done && open_cnt != '0);
-      c_second_pass : cover (asc_pass_done && passes_q == 2'd1 && open_cnt >= 2);
-      c_close : cover (asc_cq_push && passes_q != '0);
-      c_list_second : cover (u_asc.u_list_rdq.rdq_pop && u_asc.asc_busy_q && passes_q == 2'd1);
-      c_list_full : cover (u_asc.asc_lst_cnt_q == PLOT_MAX);
-      c_id_reuse : cover (id_alloc && closed_once_q[alloc_id]);
-      c_flush : cover (asc_flush_done && passes_q == 2'd2);
       c_drop : cover (asc_dropped);
     end
   end
+
+  generate
+    if (PLAN) begin : g_plan_reach
+      always_ff @(posedge clk) begin
+        if (rst_n) begin
+          c_merge_full : cover (merge_free && fin_cq_full && asc_open == PLOT_MAX);
+          c_merge_room : cover (id_alloc && fin_cq_full && room_q[alloc_id]);
+        end
+      end
+    end else begin : g_reach
+      always_ff @(posedge clk) begin
+        if (rst_n) begin
+          c_pass : cover (asc_pass_done && open_cnt != '0);
+          c_second_pass : cover (asc_pass_done && passes_q == 2'd1 && open_cnt >= 2);
+          c_close : cover (asc_cq_push && passes_q != '0);
+          c_list_second : cover (u_asc.u_list_rdq.rdq_pop && u_asc.asc_busy_q && passes_q == 2'd1);
+          c_list_full : cover (u_asc.asc_lst_cnt_q == PLOT_MAX);
+          c_id_reuse : cover (id_alloc && closed_once_q[alloc_id]);
+          c_flush : cover (asc_flush_done && passes_q == 2'd2);
+        end
+      end
+    end
+  endgenerate
 
   // ===========================================================================
   // Lists: ascending disjoint intervals, rising boundaries

@@ -3,14 +3,16 @@
 # =============================================================================
 # Run from the repository root. The bounded proofs and the reach cover take
 # pk_plx_asc at PLOT_MAX = 4, the ids and lists proofs again at PLOT_MAX = 8,
-# the id budget at PLOT_MAX = 2 and the cell proof at PLOT_MAX = 8. The
-# store's read data is cut, so the pass sees any store contents (the cell
-# proof ties the N field to a shadow of the writes), and the report unit is
-# replaced by a model of the close queue. The id pool and the list reader are
-# also proved alone for every depth, each under assumptions on its ports that
-# the bounded proof of the whole unit asserts, so the ids and lists properties
-# as a whole hold only up to that bound. The kind and bound of each proof are
-# given above its target.
+# the id budget and the three-pass plan at PLOT_MAX = 2 and the cell proof at
+# PLOT_MAX = 8. The store's read data is cut, so the pass sees any store
+# contents (the cell proof ties the N field to a shadow of the writes), and
+# the report unit is replaced by a model of the close queue. The sequencing,
+# pool and close port properties are proved for every depth by PDR with every
+# data comparison free. The id pool and the list reader are also proved alone
+# for every depth, each under assumptions on its ports that the bounded proof
+# of the whole unit asserts, so the id ownership and list order of the whole
+# unit hold only up to that bound. The kind and bound of each proof are given
+# above its target.
 
 BUILD_DIR ?= build
 
@@ -24,6 +26,8 @@ PLX_CELLS_SBY  := dv/formal/plx/plx_cells.sby
         formal-plx-cover formal-plx-ids-prove formal-plx-ids-bmc formal-plx-ids-bmc8 \
         formal-plx-ids-budget formal-plx-ids-cover formal-plx-lists-prove formal-plx-lists-bmc \
         formal-plx-lists-bmc8 formal-plx-lists-cover \
+        formal-plx-seq formal-plx-seq4 formal-plx-seq8 formal-plx-plan formal-plx-plan-ids \
+        formal-plx-plan-lists formal-plx-plan-cover \
         formal-plx-cells-all formal-plx-cells-in formal-plx-cells-in-records \
         formal-plx-cells-in-fifo formal-plx-cells-in-sweep formal-plx-cells-in-cover \
         formal-plx-cells-in-full \
@@ -34,7 +38,7 @@ formal-plx:
 	@$(MAKE) --no-print-directory -j2 formal-plx-all
 
 formal-plx-all: formal-plx-cells-in-full formal-plx-ids formal-plx-lists formal-plx-cells formal-plx-cover \
-                formal-plx-cells-all
+                formal-plx-seq formal-plx-plan formal-plx-cells-all
 
 # -----------------------------------------------------------------------------
 # Ids: every id in exactly one place
@@ -62,6 +66,39 @@ formal-plx-ids-budget:
 # id pool alone: spill, refill and reuse (cover, depth 30)
 formal-plx-ids-cover:
 	@sh dv/formal/prove.sh plx-ids-cover $(PLX_IDS_SBY) ids_cover $(PLX_FORMAL_DIR)/plx_ids_cover
+
+# -----------------------------------------------------------------------------
+# Sequencing, pool and close port
+# -----------------------------------------------------------------------------
+formal-plx-seq: formal-plx-seq4 formal-plx-seq8
+
+# whole unit, data comparisons free: PDR, PLOT_MAX = 4
+formal-plx-seq4:
+	@sh dv/formal/prove.sh plx-seq4 $(PLX_FORMAL_SBY) seq_pdr4 $(PLX_FORMAL_DIR)/plx_seq4
+
+# whole unit, data comparisons free: PDR, PLOT_MAX = 8
+formal-plx-seq8:
+	@sh dv/formal/prove.sh plx-seq8 $(PLX_FORMAL_SBY) seq_pdr8 $(PLX_FORMAL_DIR)/plx_seq8
+
+# -----------------------------------------------------------------------------
+# Three passes to a merge at a full close queue, PLOT_MAX = 2
+# -----------------------------------------------------------------------------
+formal-plx-plan: formal-plx-plan-ids formal-plx-plan-lists formal-plx-plan-cover
+
+# ids: bounded, depth 48 (smtbmc bitwuzla)
+formal-plx-plan-ids:
+	@sh dv/formal/prove.sh plx-plan-ids $(PLX_FORMAL_SBY) plan_ids $(PLX_FORMAL_DIR)/plx_plan_ids
+
+# lists: bounded, depth 48 (smtbmc bitwuzla)
+formal-plx-plan-lists:
+	@sh dv/formal/prove.sh plx-plan-lists $(PLX_FORMAL_SBY) plan_lists \
+	    $(PLX_FORMAL_DIR)/plx_plan_lists
+
+# reach: a drop at a full queue, a merge at a full queue with PLOT_MAX plots
+# open, and a new plot on the id that merge gave back (cover, depth 48)
+formal-plx-plan-cover:
+	@sh dv/formal/prove.sh plx-plan-cover $(PLX_FORMAL_SBY) plan_cover \
+	    $(PLX_FORMAL_DIR)/plx_plan_cover
 
 # -----------------------------------------------------------------------------
 # Lists: ascending disjoint intervals, rising boundaries

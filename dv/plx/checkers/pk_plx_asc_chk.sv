@@ -673,6 +673,27 @@ module pk_plx_asc_chk #(
   c_drop :
   cover property (pk_plx_asc.asc_dropped);
 
+  // A merge that gives an id back while PLOT_MAX plots are open and the close
+  // queue is full, and the new plot that takes that id
+  logic [IDS-1:0] chk_room;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_room <= '0;
+    end else begin
+      if (pk_plx_asc.id_alloc) chk_room[pk_plx_asc.id_alloc_id] <= 1'b0;
+      if (pk_plx_asc.merge_free && pk_plx_asc.fin_cq_full && pk_plx_asc.asc_open == PLOT_MAX) begin
+        chk_room[pk_plx_asc.merge_free_id] <= 1'b1;
+      end
+    end
+  end
+
+  c_merge_full :
+  cover property (pk_plx_asc.merge_free && pk_plx_asc.fin_cq_full && pk_plx_asc.asc_open == PLOT_MAX);
+
+  c_merge_room :
+  cover property (pk_plx_asc.id_alloc && pk_plx_asc.fin_cq_full && chk_room[pk_plx_asc.id_alloc_id]);
+
 endmodule
 
 bind pk_plx_asc pk_plx_asc_chk #(
