@@ -381,8 +381,8 @@ jobs (8 by default), each proof in its own folder under ``build/formal``.
 A proof passes only when it is decided. A failure, an error, a time-out or an
 undecided induction fails the target. The time-out is 300 seconds, and 600
 seconds for the sorter and for the plot extractor's association and input
-runs, whose deepest bounded runs take up to three minutes on a loaded
-machine. The reduced depths
+runs, whose deepest bounded runs took up to 578 seconds at a load of
+about 30. The reduced depths
 of the report unit are set through the ``pk_rpt`` parameters ``DET_DEPTH``
 and ``SUM_DEPTH``, whose defaults (16 and 4) are the shipped sizes.
 
@@ -517,9 +517,10 @@ picked record. In the same way ``a_cut_level`` and ``a_cut_exact`` of
 ------------------
 
 ``make formal-plx`` checks the association unit ``pk_plx_asc`` as a whole
-at PLOT_MAX = 4 (8 ids), the ids and lists again at PLOT_MAX = 8 (16 ids)
-and the id budget at PLOT_MAX = 2 (4 ids), and its id pool and list reader
-alone, in eleven tasks, two at a time. ``make formal`` runs the same tasks.
+at PLOT_MAX = 4 (8 ids), the ids and lists again at PLOT_MAX = 8 (16 ids),
+the id budget and a three-pass plan at PLOT_MAX = 2 (4 ids), its sequencing
+at PLOT_MAX = 4 and 8 for every depth, and its id pool and list reader
+alone, in sixteen tasks, two at a time. ``make formal`` runs the same tasks.
 The harness of the whole unit drives the run stream as the sequencer and
 the run builder may. START is offered only between passes and flushes, runs
 rise in range, stay inside the live boundaries and come only once the
@@ -552,11 +553,13 @@ range.
 
 The id pool ``pk_plx_asc_ids`` and the list reader ``pk_plx_asc_rdq`` are
 also proved alone, each for every depth, with the helper invariants that
-induction needs. The two proofs of the whole unit stay bounded, because no
-helper invariants over the pass pipeline (``pk_plx_asc_pass`` and
-``pk_plx_asc_end``) have been written. The ids and lists properties of the
-whole unit therefore hold for every depth only in the id pool and the list
-reader, and up to the bound elsewhere.
+induction needs. The sequencing, pool and close port properties of the whole
+unit are proved for every depth by PDR (Section 8.6.1). The id ownership and
+list order of the whole unit stay bounded, because no helper invariants over
+the places of the ids and ranges in the pass pipeline (``pk_plx_asc_pass``
+and ``pk_plx_asc_end``) have been written. They therefore hold for every
+depth only in the id pool and the list reader, and up to the bound
+elsewhere.
 
 The pool proof runs at PLOT_MAX = 4 (8 ids, with the pool of eight slots and
 an 8-word spill RAM), because its induction step did not finish within 300
@@ -592,7 +595,12 @@ about 1.2 to 1.5 times as long, and these depths keep every task within
 about half of the time-out with two tasks side by side on a loaded machine.
 At PLOT_MAX = 4, Yices, Boolector, ABC's ``bmc3`` and ABC's ``pdr`` all
 reached less depth than Bitwuzla in the same time. Depth 40, which would
-take in a drop at a full queue, was not reached.
+take in a drop at a full queue, was not reached at PLOT_MAX = 4. At
+PLOT_MAX = 2 a cover with the budget task's settings, run outside ``make``,
+reached the first drop at step 35, so the budget proof at depth 36 takes it
+in. A merge at a
+full queue needs a third pass and is reached only by the plan of
+Section 8.6.2.
 
 The cover task reaches, at PLOT_MAX = 4 and under the same reductions, a
 pass that leaves plots open at cycle 14, a full list of PLOT_MAX entries at
@@ -628,7 +636,7 @@ successor takes its id in the cycle after.
 
 ``pk_plx_run`` is not part of the cell proof.
 
-K-induction of the whole id proof at length 4 (Bitwuzla) was tried with the
+K-induction of the whole id proof at length 4 (Bitwuzla) was first tried with the
 pool invariants in place. It no longer fails on ``a_free_place``, but fails
 on ``a_close_open``, ``a_merge_open``, ``a_open_owned`` and
 ``a_open_place`` from states that cannot be reached: a pass and a flush
@@ -644,21 +652,104 @@ event kind at once and more list writes are queued than open ids exist.
 Induction needs the legal stage contents, the position of the END item in
 the pipeline, and the place of every open id inside a pass (the reader's
 held words, the stages A1 to A4, the accumulator, the held list entry and
-the words of the new bank), and those invariants have not been written.
+the words of the new bank). The PDR proofs of Section 8.6.1 now establish
+``a_pass_flush``, ``a_pass_active`` and ``a_pipe_empty`` for every depth.
+The place of every open id has not been written, and ``a_bank_counts`` and
+the ownership properties are not proved beyond the bound.
+
+8.6.1 Sequencing by PDR
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The sequencing tasks prove for every depth that a pass and a flush never
+run at once (``a_pass_flush``), that the pass selection is active only
+inside a pass (``a_pass_active``), that the pipeline is empty outside a pass
+(``a_pipe_empty``), that a merge and a drop never free an id in one cycle
+(``a_one_free``), that a close with room in the queue is pushed
+(``a_push_room``) and a close at a full queue is dropped with its id freed
+(``a_drop_full``). They also prove the pool bounds of the id proof
+(``a_pool_bound``, ``a_ids_ret_ready``, ``a_ids_count``, ``a_ids_counting``
+and ``a_ids_inflight``). The tasks run ABC's ``pdr`` at PLOT_MAX = 4 and 8
+in the harness of the id proof, where PART = 3 selects these properties
+alone.
+
+The proof cuts every comparison of data in the pass to a free value. These
+are the keys that order runs, list entries and boundaries in A0, the reach
+of a component in range (``reach_e``, ``reach_hi``, ``le_lo``, ``le_hi`` and
+the run's lo in A1), the age sum, the extent test (``over``), the peak test
+of a merge (``m_higher``), the split test and the age of a finish in A3, and
+the store entry carried from A3 to A6. A cut signal takes any value in every
+cycle, so the cut unit has every behaviour of the unit and more, and a
+property proved of it holds of the unit. Each cut feeds a decision that the
+RTL already qualifies by the kind of the item, so a free value never lets a
+run item close or free an id as a plot would. With DATA_FREE set the harness
+leaves out its assumptions on ranges, because nothing reads the ranges.
+Flops are split to bits after the cuts, which drops the range, age, sequence
+and sum fields from the model. With every property of the id proof at
+PLOT_MAX = 2 this leaves 272 flops, against 1,360 without the split.
+
+PDR on the same reduced unit at PLOT_MAX = 2 with every property of the id
+proof proved the eleven sequencing properties within a minute, and no
+ownership property, count or budget property in 5 minutes. Alone, the three
+count properties ``a_bank_counts``, ``a_open_bound`` and ``a_alloc_avail``
+were proved at PLOT_MAX = 2 in 159 seconds once, but the same task timed out
+at 600 seconds in ``make formal-plx`` at a load of about 35, and did not
+finish in 13 minutes at PLOT_MAX = 4, so it is not part of the target. With the id returns also left out, it proved ``a_closed_ids``
+as well and nothing more in 5 minutes. These runs were made outside
+``make``. The reduced unit does not help the bounded proofs, because the
+free comparisons add choices in every cycle. ABC's ``bmc3`` reached depth 34
+in 138 seconds on it and Bitwuzla depth 36 in 5 minutes, against depth 36 in
+114 seconds for the budget proof of the unit with its comparisons.
+
+8.6.2 Three passes to a merge at a full queue
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The plan tasks check the ids and lists properties at PLOT_MAX = 2 up to
+depth 48, in a harness narrowed so that this depth takes in the first drop
+at a full close queue and a merge that frees room. With PLAN set, the run
+items follow one order of kinds, which is START, two RUN and END in the
+first two passes and START, three RUN and END in the third. Each item is
+offered in the first cycle that it may be, the report unit returns no id and
+no flush is requested. Every other input stays free. These are the ranges of
+the runs in the first and last eight cells (RANGE_ENDS), the cuts and
+boundary pops, the sweep fields, and the configuration taken at each START.
+The close queue of two entries can then fill in the second pass, and a merge
+can meet it in the third with PLOT_MAX plots open. The ids and lists tasks
+keep the reductions of their PLOT_MAX = 4 tasks.
+
+The cover task ``plx-plan-cover`` reaches the steps given in the table
+below, counted from reset, with the same harness.
+
+=================  ====  =====================================================
+Cover              Step  Event
+=================  ====  =====================================================
+c_drop             42    A close dropped at a full queue
+c_merge_full       44    A merge that frees an id with PLOT_MAX plots open
+                         and the queue full
+c_merge_room       47    A new plot on the id that such a merge freed, with
+                         the queue still full
+=================  ====  =====================================================
+
+The plan is one slice of the inputs and not a proof for every order of
+items. Without the plan, in the budget harness, the same three covers were
+reached at steps 35, 44 and 47 in 6 minutes outside ``make``. With the returns left out and every item offered at once
+but the kinds free, the id proof reached depth 39 in 3.5 minutes, so depth
+48 was not tried within the time-out.
 
 The tasks, their kind and size, and the times measured with
-``make formal-plx`` on a shared machine at a load of about 10 are given in
+``make formal-plx`` on a shared machine at a load of 25 to 35 are given in
 the table below. Every task passed, and the whole target, with the cell
-tasks below, took 8 minutes.
+tasks below, took about 34 minutes. ``plx-lists`` ended 22 seconds inside its
+time-out, so the bounded tasks at PLOT_MAX = 4 can time out on a machine
+that is loaded further.
 
 =================  ======================  ============  ====================================  ========
 Task               Kind                    Size          Properties                            Time (s)
 =================  ======================  ============  ====================================  ========
-plx-ids-prove      k-induction, length 1   PLOT_MAX = 4  a_free_place, a_alloc_free,           6
+plx-ids-prove      k-induction, length 1   PLOT_MAX = 4  a_free_place, a_alloc_free,           18
                                                          a_pool_bound, a_spill_bound,
                                                          a_ids_ret_ready, a_ids_count,
                                                          a_ids_counting, a_ids_inflight
-plx-ids            bounded, depth 32       PLOT_MAX = 4  a_free_place, a_open_place,           138
+plx-ids            bounded, depth 32       PLOT_MAX = 4  a_free_place, a_open_place,           363
                                                          a_alloc_free, a_close_open,
                                                          a_merge_open, a_one_free,
                                                          a_alloc_avail, a_pool_bound,
@@ -671,25 +762,35 @@ plx-ids            bounded, depth 32       PLOT_MAX = 4  a_free_place, a_open_pl
                                                          a_alloc_budget, a_open_ids,
                                                          a_open_ids_count, a_closed_ids,
                                                          a_push_room, a_drop_full
-plx-ids8           bounded, depth 23       PLOT_MAX = 8  as plx-ids                            74
-plx-budget         bounded, depth 36       PLOT_MAX = 2  as plx-ids                            114
-plx-lists-prove    k-induction, length 3   PLOT_MAX = 8  a_list_interval, a_list_order,        8
+plx-ids8           bounded, depth 23       PLOT_MAX = 8  as plx-ids                            321
+plx-budget         bounded, depth 36       PLOT_MAX = 2  as plx-ids                            439
+plx-lists-prove    k-induction, length 3   PLOT_MAX = 8  a_list_interval, a_list_order,        42
                                                          a_rdq_word, a_rdq_done, a_rdq_end,
                                                          a_rdq_ptr, a_rdq_popped,
                                                          a_rdq_held, a_rdq_taken,
                                                          a_rdq_sorted, a_rdq_next,
                                                          a_rdq_inflight, a_rdq_last
-plx-lists          bounded, depth 31       PLOT_MAX = 4  a_list_wr_interval, a_list_wr_order,  177
+plx-lists          bounded, depth 31       PLOT_MAX = 4  a_list_wr_interval, a_list_wr_order,  578
                                                          a_list_wr_bnd, a_list_interval,
                                                          a_list_order, a_bq_order
-plx-lists8         bounded, depth 22       PLOT_MAX = 8  as plx-lists                          40
-plx-cells          bounded, depth 20       PLOT_MAX = 8  a_cells                               18
-plx-ids-cover      cover, depth 30         PLOT_MAX = 4  c_ids_spill, c_ids_refill,            2
+plx-lists8         bounded, depth 22       PLOT_MAX = 8  as plx-lists                          192
+plx-cells          bounded, depth 20       PLOT_MAX = 8  a_cells                               71
+plx-ids-cover      cover, depth 30         PLOT_MAX = 4  c_ids_spill, c_ids_refill,            8
                                                          c_ids_reuse
-plx-lists-cover    cover, depth 24         PLOT_MAX = 8  c_rdq_full, c_rdq_second              1
-plx-cover          cover, depth 40         PLOT_MAX = 4  c_pass, c_close, c_second_pass,       157
+plx-lists-cover    cover, depth 24         PLOT_MAX = 8  c_rdq_full, c_rdq_second              4
+plx-cover          cover, depth 40         PLOT_MAX = 4  c_pass, c_close, c_second_pass,       369
                                                          c_list_second, c_list_full,
                                                          c_id_reuse, c_flush, c_drop
+plx-seq4           PDR, every depth        PLOT_MAX = 4  a_pass_flush, a_pass_active,          12
+                                                         a_pipe_empty, a_one_free,
+                                                         a_push_room, a_drop_full,
+                                                         a_pool_bound, a_ids_ret_ready,
+                                                         a_ids_count, a_ids_counting,
+                                                         a_ids_inflight
+plx-seq8           PDR, every depth        PLOT_MAX = 8  as plx-seq4                           17
+plx-plan-ids       bounded, depth 48       PLOT_MAX = 2  as plx-ids                            220
+plx-plan-lists     bounded, depth 48       PLOT_MAX = 2  as plx-lists                          132
+plx-plan-cover     cover, depth 48         PLOT_MAX = 2  c_drop, c_merge_full, c_merge_room    81
 =================  ======================  ============  ====================================  ========
 
 The pool cover shows a spill, a refill from the RAM after the reset count
@@ -719,9 +820,9 @@ PLOT_MAX.
 Every property is also a concurrent assertion of the same name in the bound
 checker ``pk_plx_asc_chk``, which is bound in the unit testbench of
 ``pk_plx_asc`` and in the top-level testbench. The covers ``c_list_second``,
-``c_list_full``, ``c_id_reuse``, ``c_flush``, ``c_drop``, ``c_ids_spill``,
-``c_ids_refill``, ``c_ids_reuse`` and ``c_rdq_full`` are also cover
-properties there. At the top level the budget properties check the report
+``c_list_full``, ``c_id_reuse``, ``c_flush``, ``c_drop``, ``c_merge_full``,
+``c_merge_room``, ``c_ids_spill``, ``c_ids_refill``, ``c_ids_reuse`` and
+``c_rdq_full`` are also cover properties there. At the top level the budget properties check the report
 unit itself, whose close queue must count an entry until its id is
 returned. The
 checker counts places by indexing with the id held in each
@@ -776,30 +877,29 @@ of a pass and of a flush only after their start, which the association proof
 does not assert.
 
 The cell tasks, their kind and the times measured with ``make formal-plx``
-on a shared machine are given in the table below. Every task passed, and
-``make formal-plx`` took 3 minutes 23 seconds in all.
+in the same run are given in the table below. Every task passed.
 
 ====================  =====================  ======================================  ========
 Task                  Kind                   Properties                              Time (s)
 ====================  =====================  ======================================  ========
-plx-cells-in-records  k-induction, depth 4   a_in_verdict_one, a_in_verdict_beat,    2
+plx-cells-in-records  k-induction, depth 4   a_in_verdict_one, a_in_verdict_beat,    4
                                              a_in_verdict_once, a_in_verdict_end,
                                              a_in_verdict_type, a_in_item_kind,
                                              a_in_item_order
-plx-cells-in-fifo     k-induction, depth 4   a_in_written, a_in_record_pop,          18
+plx-cells-in-fifo     k-induction, depth 4   a_in_written, a_in_record_pop,          19
                                              a_in_det_item
-plx-cells-in-sweep    bounded, depth 20      a_in_det_sweep, a_in_skip_sweep         31
-plx-cells-in-cover    cover, depth 24        A detection sent and one consumed, a    4
+plx-cells-in-sweep    bounded, depth 20      a_in_det_sweep, a_in_skip_sweep         61
+plx-cells-in-cover    cover, depth 24        A detection sent and one consumed, a    7
                                              detection record dropped as an error
-plx-cells-in-full     cover, depth 116       A full input FIFO, reached at step 110  132
-plx-cells-run         k-induction, depth 4   a_run_cells                             3
-plx-cells-run-cover   cover, depth 24        Valley, extent and boundary cuts, an    1
+plx-cells-in-full     cover, depth 116       A full input FIFO, reached at step 110  385
+plx-cells-run         k-induction, depth 4   a_run_cells                             7
+plx-cells-run-cover   cover, depth 24        Valley, extent and boundary cuts, an    3
                                              END after three cells, a full item
                                              buffer
-plx-cells-fin         k-induction, depth 4   a_fin_verdict, a_fin_rejected,          10
+plx-cells-fin         k-induction, depth 4   a_fin_verdict, a_fin_rejected,          16
                                              a_fin_cells, a_fin_drops,
                                              a_fin_waiting
-plx-cells-fin-cover   cover, depth 24        A drop, a push carrying a drop count,   3
+plx-cells-fin-cover   cover, depth 24        A drop, a push carrying a drop count,   6
                                              a rejection, a record
 ====================  =====================  ======================================  ========
 
