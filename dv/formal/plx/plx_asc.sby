@@ -34,7 +34,9 @@ multiclock off
 # A failing trace is replayed from its witness, because Bitwuzla took
 # minutes to write one.
 vcd_sim on
-timeout 600
+# The deepest tasks take up to ten minutes on a machine loaded by the
+# other stages of the check, so their limit leaves room above that.
+timeout 1500
 
 # At PLOT_MAX = 4 Bitwuzla reached deeper than bmc3, Yices and Boolector.
 [engines]
