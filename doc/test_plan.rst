@@ -1466,10 +1466,9 @@ the reset on a chosen write burst is still to be added.
 10.5 Cover points
 -----------------
 
-The cover points planned are given in the table below, each with the case
-that must reach it. The bound SystemVerilog checker is to carry them with
-the prefix ``c_cmap_``, and the clutter map checker does not count them
-yet.
+The cover points are given in the table below, each with the case that
+must reach it. The bound checker ``cmap_grp_chk`` carries them with the
+prefix ``c_cmap_``, and ``make coverage-cmap`` counts them from this table.
 
 =====================  =====================  ==============================================
 Cover point            Case                   Event
@@ -1517,6 +1516,62 @@ Fixed return latency            Every tap beat is answered exactly 6 cycles late
                                 ``map_valid`` is low in every other cycle
 Whole groups                    The return is valid for every cell of a group or for none
 ==============================  ==============================================================
+
+``make formal-cmap`` runs the clutter map's proofs, which ``make formal``
+also runs. The AXI engine ``pk_cmap_axi`` is proved alone at full size
+against a memory that returns read beats and write responses only for
+bursts it was given, and is otherwise free in its ready, latency and
+response. Row commands are on the 2,048-byte pitch with 1 to 256 beats, and
+reset may fall in any cycle. The induction carries invariants that tie the
+engine's counters, the write data queue and the lengths of the bursts in
+flight to the memory's view, and they are proved with the properties.
+
+The cell path ``pk_cmap_cell`` is proved alone for every depth, under the
+rules by which the visit unit decides a group: the decisions are loaded
+with the group's first beat, one cycle after the tap, and only beats at
+that stage are decided. The whole block is checked for a bounded depth with
+every RAM read returning a free value, groups of 1 to 3 cells whose azimuth
+falls in four bins of the reset geometry, an APB host that writes CTRL
+alone and reads any address, and the same memory as above. That check also
+asserts the rules of the cell proof on the visit unit, so the two compose
+within its depth. At 24 cycles from reset it reaches the start of an update
+(first at cycle 11, after ENABLE is cleared behind a group), but neither a
+row read after a row write nor a valid return, which needs four updates of
+one bin at the reset LEARN. Read after write order and ownership are
+therefore proved only for what fits in that depth, and beyond it they rest
+on the bound checkers in simulation.
+
+The proofs, their kind and the times measured on a shared machine are given
+in the table below.
+
+=================  =======================  ====================================  ========
+Proof              Kind                     Properties                            Time (s)
+=================  =======================  ====================================  ========
+cmap-axi-held      k-induction, depth 2     Valid held, stable payload            10
+cmap-axi-form      k-induction, depth 2     INCR, size 3, AxLEN <= 15, no 4 KiB   6
+                                            crossing, strobes
+cmap-axi-wlast     k-induction, depth 2     W behind its AW, WLAST on the last    6
+                                            beat only
+cmap-axi-out       k-induction, depth 2     At most 4 bursts outstanding each     7
+                                            way, quiet in reset
+cmap-axi-cover     cover, depth 60          4 bursts outstanding each way, row    2
+                                            read and write ending together
+cmap-cell          k-induction, depth 8     Return 6 cycles after its beat, valid 5
+                                            as its group was decided, 0 when
+                                            invalid
+cmap-top           bounded, depth 24        Read after write, buffer and          300
+                                            accumulator ownership, loading
+                                            rules, return slot, whole groups
+cmap-top-cover     cover, depth 24          An update start                       25
+=================  =======================  ====================================  ========
+
+The properties are also asserted in simulation by the bound checkers in
+``dv/cmap/checkers/``: the AXI rules by ``pk_cmap_axi_chk`` and
+``pk_cmap_axi_order_chk``, the order of reads and writes by
+``pk_cmap_vis_chk``, ownership by ``pk_cmap_own_chk`` and the return by
+``pk_cmap_cell_chk``. No proof shows that an accumulator is zero when a
+visit takes it, because the first group of a visit writes its sums without
+a read.
 
 10.7 Statistics
 ---------------
