@@ -42,6 +42,7 @@ include dv/plx/unit/fin/fin.mk
 include dv/plx/unit/csr/csr.mk
 include dv/cmap/unit/cmap_unit.mk
 include dv/cmap/unit/top/top.mk
+include dv/coverage/cmap_coverage.mk
 
 .PHONY: check lint lint-verilator lint-slang test test-model test-plx-units elab mutants \
         mutants-draw mutants-draw-plx mutants-draw-cmap mutants-equiv edge-far clean
@@ -165,6 +166,9 @@ CMAP_MUTANT_DRAWS := pk_cmap_vis:cd:12 pk_cmap_axi:cd:4 pk_cmap_csr:cd:4 \
                      pk_cmap_upd,pk_cmap_div:cd:4 pk_cmap_cell:c:2 pk_cmap_cell:d:1 \
                      pk_cmap.:c:1 pk_cmap.:d:2
 CMAP_MUTANT_SEED  := clutter-map
+# Three rows of the visit unit lost their line when its buffer slots moved to
+# pk_cmap_slot.v, and were replaced there, by class, with the seed
+# clutter-map-second.
 comma             := ,
 cmap_draw_field    = $(word $(2),$(subst :, ,$(1)))
 cmap_draw_kinds    = $(if $(filter cd,$(1)),control$(comma)data,$(if $(filter c,$(1)),control,data))

@@ -108,14 +108,30 @@ def excluded_branch(exclusions, file, line, comment):
 # -----------------------------------------------------------------------------
 # Test plan
 # -----------------------------------------------------------------------------
-def read_plan(path, prefix, skip):
-    """Rows of the plan's tables whose first column names a cover point."""
+def read_plan(path, prefix, skip, section=None):
+    """Rows of the plan's tables whose first column names a cover point.
+
+    With a section, only the table under that heading is read, where the
+    points are named without their prefix, which is then added."""
     rows = []
+    inside = section is None
     with open(path) as handle:
-        for text in handle:
-            match = re.match(r"^(c_\w+)\s{2,}(\S+)", text)
-            if match and match.group(1).startswith(prefix) and not (skip and match.group(1).startswith(skip)):
-                rows.append((match.group(1), match.group(2)))
+        lines = handle.read().split("\n")
+    for number, text in enumerate(lines):
+        if section is not None:
+            underline = lines[number + 1] if number + 1 < len(lines) else ""
+            if re.fullmatch(r"[=\-~^]{3,}", underline) and text.strip():
+                inside = text.strip() == section
+                continue
+            if not inside:
+                continue
+            match = re.match(r"^([a-z]\w+)\s{2,}(\S+)", text)
+            if match:
+                rows.append((prefix + match.group(1), match.group(2)))
+            continue
+        match = re.match(r"^(c_\w+)\s{2,}(\S+)", text)
+        if match and match.group(1).startswith(prefix) and not (skip and match.group(1).startswith(skip)):
+            rows.append((match.group(1), match.group(2)))
     return rows
 
 
@@ -144,6 +160,7 @@ def main():
     parser.add_argument("--cover-module", default=COVER_MODULE)
     parser.add_argument("--plan-prefix", default=PLAN_PREFIX)
     parser.add_argument("--plan-skip")
+    parser.add_argument("--plan-section")
     parser.add_argument("runs", nargs="+")
     args = parser.parse_args()
 
@@ -256,7 +273,7 @@ def main():
                     hits[point.comment].add(run)
         planned = set()
         unhit = 0
-        for name, run in read_plan(args.plan, args.plan_prefix, args.plan_skip):
+        for name, run in read_plan(args.plan, args.plan_prefix, args.plan_skip, args.plan_section):
             planned.add(name)
             runs = hits.get(name, set())
             if name not in known:
