@@ -1573,7 +1573,32 @@ The properties are also asserted in simulation by the bound checkers in
 visit takes it, because the first group of a visit writes its sums without
 a read.
 
-10.7 Statistics
+10.7 Mutant rows
+----------------
+
+The clutter map has rows M80 to M112 of the mutant table, deliberate test
+bugs drawn by ``make mutants-draw-cmap`` with the seed ``clutter-map``, by
+file group in rough proportion to its logic lines and half in control
+logic. Rows M83, M84 and M88 were retired when their lines moved from the
+visit unit to ``pk_cmap_slot.v``, and M110 to M112 replace them there with
+the seed ``clutter-map-second``. The rows of the AXI engine, the row update
+and the register unit are run against their unit tests, and every other row
+against ``make test-cmap``. The results of ``scripts/mutants.py run`` on
+these rows are given in the table below.
+
+==============================  =====  ======  ========================================
+Rows                            Count  Killed  Remark
+==============================  =====  ======  ========================================
+M92 to M95 (AXI engine)         4      4
+M96 to M99 (register unit)      4      4       M98 survived the first run and is killed
+                                               by the BASE check at every AB
+M100 to M103 (row update)       4      4
+Visit, slot, cell and top       18     -       Not run, because every chained case
+                                               still fails as a known failure, which
+                                               would hide the fault of a row
+==============================  =====  ======  ========================================
+
+10.8 Statistics
 ---------------
 
 ``make stats-cmap`` runs the model alone in map-only mode on lognormal
