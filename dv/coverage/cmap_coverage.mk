@@ -20,11 +20,16 @@ $(CMAP_COV_OUT)/vl%/Vtb_cmap: $(CMAP_SOURCES)
 	    -f dv/cmap/checkers/checkers.f --top-module tb_cmap -GINSTANCES=$* -o Vtb_cmap \
 	    >$(CMAP_COV_OUT)/vl$*.log 2>&1 || { tail -n 20 $(CMAP_COV_OUT)/vl$*.log; exit 1; }
 
-$(CMAP_COV_OUT)/unit_%/Vtb: $(CMAP_SOURCES) $(CMAP_UNIT_DIR)/%/tb_pk_cmap_%.f
+# $(call cmap_cov_unit,UNIT)
+define cmap_cov_unit
+$(CMAP_COV_OUT)/unit_$(1)/Vtb: $(CMAP_SOURCES) $(CMAP_UNIT_DIR)/$(1)/tb_pk_cmap_$(1).f
 	@mkdir -p $(CMAP_COV_OUT)
-	$(COV_VERILATOR) $(CMAP_COV_UNIT) -Mdir $(CMAP_COV_OUT)/unit_$* --top-module tb \
-	    -f $(CMAP_UNIT_DIR)/$*/tb_pk_cmap_$*.f -o Vtb \
-	    >$(CMAP_COV_OUT)/unit_$*.log 2>&1 || { tail -n 20 $(CMAP_COV_OUT)/unit_$*.log; exit 1; }
+	$$(COV_VERILATOR) $$(CMAP_COV_UNIT) -Mdir $(CMAP_COV_OUT)/unit_$(1) --top-module tb \
+	    -f $(CMAP_UNIT_DIR)/$(1)/tb_pk_cmap_$(1).f -o Vtb \
+	    >$(CMAP_COV_OUT)/unit_$(1).log 2>&1 || { tail -n 20 $(CMAP_COV_OUT)/unit_$(1).log; exit 1; }
+endef
+
+$(foreach unit,axi upd csr,$(eval $(call cmap_cov_unit,$(unit))))
 
 coverage-cmap-build: cmap-cases $(CMAP_UPD_VECS)
 	+@$(MAKE) -f $(firstword $(MAKEFILE_LIST)) --no-print-directory -j $(CMAP_COV_JOBS) \
