@@ -1598,7 +1598,43 @@ Visit, slot, cell and top       18     -       Not run, because every chained ca
                                                would hide the fault of a row
 ==============================  =====  ======  ========================================
 
-10.8 Statistics
+10.8 Coverage
+-------------
+
+``make coverage-cmap`` runs every chained case of ``make test-cmap`` and the
+runs of the three unit tests in Verilator, on coverage builds with the
+bound checkers of the visit and cell units, and judges line and branch
+coverage of ``rtl/cmap/`` against 90% and the cover points of Section 10.5.
+A run that fails counts for no coverage, and any failed run fails the
+target. The target is not yet part of ``make check``, because every chained
+case still fails its checker on beat 1 of the first record (a known
+failure of ``make test-cmap``). With those runs left out, only the unit
+runs count and 16 cover points are missing from the data. The figures
+measured over all 38 runs, counting the chained cases whatever the
+checker's verdict, are given in the table below.
+
+=============  ==============  ==============
+Unit           Lines           Branches
+=============  ==============  ==============
+pk_cmap        21/21   100.0%  22/22   100.0%
+pk_cmap_axi    170/170 100.0%  54/54   100.0%
+pk_cmap_cell   141/141 100.0%  47/48    97.9%
+pk_cmap_cnt    17/17   100.0%  10/10   100.0%
+pk_cmap_csr    141/141 100.0%  24/24   100.0%
+pk_cmap_div    40/40   100.0%  14/14   100.0%
+pk_cmap_slot   126/126 100.0%  40/42    95.2%
+pk_cmap_upd    89/89   100.0%  34/34   100.0%
+pk_cmap_vis    313/324  96.6%  111/116  95.7%
+Total          1058/1069 99.0% 356/364  97.8%
+=============  ==============  ==============
+
+Over the same runs, c_cmap_read_error, c_cmap_count_saturated,
+c_cmap_reset_mid_burst and c_cmap_threshold_saturated are never hit,
+c_cmap_on_demand is hit by cmap_enable_toggle and cmap_staring but not by
+cmap_sector_scan, and c_cmap_map_used is in no checker, because the MAP
+bit is set in the detector. No exclusion is listed yet.
+
+10.9 Statistics
 ---------------
 
 ``make stats-cmap`` runs the model alone in map-only mode on lognormal
