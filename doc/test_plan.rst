@@ -1577,10 +1577,9 @@ the shared memory and drop its response.
 10.5 Cover points
 -----------------
 
-The cover points planned are given in the table below, each with the case
-that must reach it. The bound SystemVerilog checker is to carry them with
-the prefix ``c_cmap_``, and the clutter map checker does not count them
-yet.
+The cover points are given in the table below, each with the case that
+must reach it. The bound checker ``cmap_grp_chk`` carries them with the
+prefix ``c_cmap_``, and ``make coverage-cmap`` counts them from this table.
 
 =====================  =====================  ==============================================
 Cover point            Case                   Event
@@ -1629,7 +1628,124 @@ Fixed return latency            Every tap beat is answered exactly 6 cycles late
 Whole groups                    The return is valid for every cell of a group or for none
 ==============================  ==============================================================
 
-10.7 Statistics
+``make formal-cmap`` runs the clutter map's proofs, which ``make formal``
+also runs. The AXI engine ``pk_cmap_axi`` is proved alone at full size
+against a memory that returns read beats and write responses only for
+bursts it was given, and is otherwise free in its ready, latency and
+response. Row commands are on the 2,048-byte pitch with 1 to 256 beats, and
+reset may fall in any cycle. The induction carries invariants that tie the
+engine's counters, the write data queue and the lengths of the bursts in
+flight to the memory's view, and they are proved with the properties.
+
+The cell path ``pk_cmap_cell`` is proved alone for every depth, under the
+rules by which the visit unit decides a group: the decisions are loaded
+with the group's first beat, one cycle after the tap, and only beats at
+that stage are decided. The whole block is checked for a bounded depth with
+every RAM read returning a free value, groups of 1 to 3 cells whose azimuth
+falls in four bins of the reset geometry, an APB host that writes CTRL
+alone and reads any address, and the same memory as above. That check also
+asserts the rules of the cell proof on the visit unit, so the two compose
+within its depth. At 24 cycles from reset it reaches the start of an update
+(first at cycle 11, after ENABLE is cleared behind a group), but neither a
+row read after a row write nor a valid return, which needs four updates of
+one bin at the reset LEARN. Read after write order and ownership are
+therefore proved only for what fits in that depth, and beyond it they rest
+on the bound checkers in simulation.
+
+The proofs, their kind and the times measured on a shared machine are given
+in the table below.
+
+=================  =======================  ====================================  ========
+Proof              Kind                     Properties                            Time (s)
+=================  =======================  ====================================  ========
+cmap-axi-held      k-induction, depth 2     Valid held, stable payload            10
+cmap-axi-form      k-induction, depth 2     INCR, size 3, AxLEN <= 15, no 4 KiB   6
+                                            crossing, strobes
+cmap-axi-wlast     k-induction, depth 2     W behind its AW, WLAST on the last    6
+                                            beat only
+cmap-axi-out       k-induction, depth 2     At most 4 bursts outstanding each     7
+                                            way, quiet in reset
+cmap-axi-cover     cover, depth 60          4 bursts outstanding each way, row    2
+                                            read and write ending together
+cmap-cell          k-induction, depth 8     Return 6 cycles after its beat, valid 5
+                                            as its group was decided, 0 when
+                                            invalid
+cmap-top           bounded, depth 24        Read after write, buffer and          300
+                                            accumulator ownership, loading
+                                            rules, return slot, whole groups
+cmap-top-cover     cover, depth 24          An update start                       25
+=================  =======================  ====================================  ========
+
+The properties are also asserted in simulation by the bound checkers in
+``dv/cmap/checkers/``: the AXI rules by ``pk_cmap_axi_chk`` and
+``pk_cmap_axi_order_chk``, the order of reads and writes by
+``pk_cmap_vis_chk``, ownership by ``pk_cmap_own_chk`` and the return by
+``pk_cmap_cell_chk``. No proof shows that an accumulator is zero when a
+visit takes it, because the first group of a visit writes its sums without
+a read.
+
+10.7 Mutant rows
+----------------
+
+The clutter map has rows M80 to M112 of the mutant table, deliberate test
+bugs drawn by ``make mutants-draw-cmap`` with the seed ``clutter-map``, by
+file group in rough proportion to its logic lines and half in control
+logic. Rows M83, M84 and M88 were retired when their lines moved from the
+visit unit to ``pk_cmap_slot.v``, and M110 to M112 replace them there with
+the seed ``clutter-map-second``. The rows of the AXI engine, the row update
+and the register unit are run against their unit tests, and every other row
+against ``make test-cmap``. The results of ``scripts/mutants.py run`` on
+these rows are given in the table below.
+
+==============================  =====  ======  ========================================
+Rows                            Count  Killed  Remark
+==============================  =====  ======  ========================================
+M92 to M95 (AXI engine)         4      4
+M96 to M99 (register unit)      4      4       M98 survived the first run and is killed
+                                               by the BASE check at every AB
+M100 to M103 (row update)       4      4
+Visit, slot, cell and top       18     -       Not run, because every chained case
+                                               still fails as a known failure, which
+                                               would hide the fault of a row
+==============================  =====  ======  ========================================
+
+10.8 Coverage
+-------------
+
+``make coverage-cmap`` runs every chained case of ``make test-cmap`` and the
+runs of the three unit tests in Verilator, on coverage builds with the
+bound checkers of the visit and cell units, and judges line and branch
+coverage of ``rtl/cmap/`` against 90% and the cover points of Section 10.5.
+A run that fails counts for no coverage, and any failed run fails the
+target. The target is not yet part of ``make check``, because every chained
+case still fails its checker on beat 1 of the first record (a known
+failure of ``make test-cmap``). With those runs left out, only the unit
+runs count and 16 cover points are missing from the data. The figures
+measured over all 38 runs, counting the chained cases whatever the
+checker's verdict, are given in the table below.
+
+=============  ==============  ==============
+Unit           Lines           Branches
+=============  ==============  ==============
+pk_cmap        21/21   100.0%  22/22   100.0%
+pk_cmap_axi    170/170 100.0%  54/54   100.0%
+pk_cmap_cell   141/141 100.0%  47/48    97.9%
+pk_cmap_cnt    17/17   100.0%  10/10   100.0%
+pk_cmap_csr    141/141 100.0%  24/24   100.0%
+pk_cmap_div    40/40   100.0%  14/14   100.0%
+pk_cmap_slot   126/126 100.0%  40/42    95.2%
+pk_cmap_upd    89/89   100.0%  34/34   100.0%
+pk_cmap_vis    313/324  96.6%  111/116  95.7%
+Total          1058/1069 99.0% 356/364  97.8%
+=============  ==============  ==============
+
+Over the same runs, c_cmap_read_error, c_cmap_count_saturated,
+c_cmap_reset_mid_burst and c_cmap_threshold_saturated are never hit,
+c_cmap_on_demand is hit by cmap_enable_toggle and cmap_staring but not by
+cmap_sector_scan, and c_cmap_map_used is in no checker, because the MAP
+bit is set in the detector. No exclusion is listed yet.
+
+10.9 Statistics
 ---------------
 
 ``make stats-cmap`` runs the model alone in map-only mode on lognormal
