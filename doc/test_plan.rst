@@ -469,7 +469,10 @@ beat protocol on one side, the report unit's busy flag on the other), and
 both interfaces are registered outputs, so the assume-guarantee argument
 holds by induction over time. Both proofs assume that the configuration
 changes only while no cell is in flight, which the shadow registers
-guarantee.
+guarantee. The pipeline proof takes CMAP_MODE with the rest of the
+configuration and leaves the map return (``map_valid``, ``map_threshold``)
+free in every cycle, so the latency holds in every map mode and for any
+return.
 
 ``make formal-detector-level`` proves at N = 8 that every slot beat of every
 sweep carries its own cell's range and level. A bank read picked at random

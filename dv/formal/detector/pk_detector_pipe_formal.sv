@@ -34,11 +34,16 @@ module pk_detector_pipe_formal #(
     input logic        cfg_dir_in,
     input logic [ 5:0] cfg_kos_in,
     input logic [ 2:0] cfg_g_in,
-    input logic [15:0] cfg_scalar_in  [         12],
-    input logic [19:0] cfg_cen_full_in[  WIN_MAX-1],
-    input logic [19:0] cfg_thr_full_in[    WIN_MAX],
-    input logic [19:0] cfg_cen_edge_in[WIN_MAX/2-1],
-    input logic [19:0] cfg_thr_edge_in[  WIN_MAX/2],
+    input logic [15:0] cfg_scalar_in   [         12],
+    input logic [19:0] cfg_cen_full_in [  WIN_MAX-1],
+    input logic [19:0] cfg_thr_full_in [    WIN_MAX],
+    input logic [19:0] cfg_cen_edge_in [WIN_MAX/2-1],
+    input logic [19:0] cfg_thr_edge_in [  WIN_MAX/2],
+    input logic [ 1:0] cfg_cmap_mode_in,
+
+    // clutter map return, any value in any cycle
+    input logic        map_valid,
+    input logic [15:0] map_threshold,
 
     // report side
     input logic       csr_hold,
@@ -112,6 +117,7 @@ module pk_detector_pipe_formal #(
   // Active configuration, loaded only while no cell is in flight
   // ---------------------------------------------------------------------------
   logic [     PK_MODE_W-1:0] csr_mode;
+  logic [               1:0] csr_cmap_mode;
   logic                      csr_dir;
   logic [        PK_N_W-1:0] csr_kos;
   logic [        PK_G_W-1:0] csr_g;
@@ -132,6 +138,7 @@ module pk_detector_pipe_formal #(
   always_ff @(posedge clk) begin
     if (pipe_empty) begin
       csr_mode       <= cfg_mode_in;
+      csr_cmap_mode  <= cfg_cmap_mode_in;
       csr_dir        <= cfg_dir_in;
       csr_kos        <= cfg_kos_in;
       csr_g          <= cfg_g_in;
@@ -332,7 +339,7 @@ module pk_detector_pipe_formal #(
       .rst_n               (rst_n),
       .csr_mode            (csr_mode),
       .csr_kos             (csr_kos),
-      .csr_cmap_mode       (2'd0),
+      .csr_cmap_mode       (csr_cmap_mode),
       .csr_off_ca_full     (cfg_scalar_q[0]),
       .csr_off_go_full     (cfg_scalar_q[1]),
       .csr_off_so_full     (cfg_scalar_q[2]),
@@ -367,8 +374,8 @@ module pk_detector_pipe_formal #(
       .exc_valid           (exc_valid),
       .exc_threshold       (exc_threshold),
       .exc_kept            (exc_kept),
-      .map_valid           (1'b0),
-      .map_threshold       (16'd0),
+      .map_valid           (map_valid),
+      .map_threshold       (map_threshold),
       .thr_dec_valid       (thr_dec_valid),
       .thr_dec_hit         (thr_dec_hit),
       .thr_dec_range       (thr_dec_range),
