@@ -452,6 +452,15 @@ report-records             k-induction, depth 4     FIFO 4, queue 2             
 report-summaries           k-induction, depth 4     FIFO 4, queue 2             22
 =========================  =======================  ==========================  ========
 
+The target was run again on release 1.1, with the clutter map link, by
+``make formal FORMAL_JOBS=2`` on a machine at a load of about 30. Every
+proof and cover in the table above and in section 8.4 passed, in 12 to 145
+seconds each. The pipeline proof and its cover passed again with the map
+return free (section 8.1), the cover in under 150 seconds. The plot extractor's
+``plx-cover`` reached its 600-second limit with ``c_drop`` unreached, in that
+run and again when run alone at the same load, so the target failed. Its
+other tasks passed.
+
 8.1 Detector chain
 ------------------
 
@@ -527,7 +536,8 @@ below lists them.
 Cover task                 Reached
 =========================  ===================================================
 detector-schedule-cover    First and second slot beat of a sweep
-detector-pipeline-cover    Two decisions, and a last decision in ACCAD mode
+detector-pipeline-cover    Two decisions, a last decision in ACCAD mode, and
+                           a decision that takes the map threshold
 detector-level-cover       A checked slot beat in a second sweep, at the
                            first row of a second sweep, and at the last row
                            of a sweep

@@ -472,6 +472,7 @@ module pk_detector_pipe_formal #(
     if (rst_n) begin
       c_two_decisions : cover (dec_valid && slot_hist_q[PIPE_LAT-1-PK_SLOT]);
       c_edge_decision : cover (dec_valid && dec_last && csr_mode == PK_MODE_ACCAD);
+      c_map_decision : cover (thr_dec_valid && thr_dec_map);
     end
   end
 
