@@ -18,7 +18,7 @@ SYNTH_DIR    ?= $(BUILD_DIR)/synth
 SYNTH_TOP    ?= pk_cfar
 SYNTH_PARAMS ?= WIN_MAX=48 BUF_DEPTH=4096
 SYNTH_STAGES ?= 1
-SYNTH_UNITS  ?= pk_ing pk_win pk_rank pk_cen pk_thr pk_exc pk_rpt pk_csr
+SYNTH_UNITS  ?= pk_ing pk_win pk_win_tap pk_rank pk_cen pk_thr pk_exc pk_rpt pk_csr
 
 # A summary without a slack line, or with negative slack, fails the target.
 # $(call synth_check,SUMMARY)
