@@ -299,6 +299,11 @@ response, completes in memory under the configuration with which it
 started, and is counted in CNT_ROWS_WR or CNT_WRITE_ERR. It never changes
 the count table, and a write error on it sets no count to 0.
 
+A visit that ended before the clear, with its row complete or its read
+ended with an error, is still updated after the clear with its own bin, n,
+BASE and K. Its update is counted in CNT_VISITS and writes its row to
+memory as above, and it enters no count.
+
 6 Update
 ========
 
@@ -307,8 +312,15 @@ the count table, and a write error on it sets no count to 0.
 
 When a visit with g >= 1 ends, its row and accumulator pass to the update.
 The update starts when the update unit is free and the visit's row is
-complete or its read has ended with an error. A visit whose row read ended
-with an error is updated as a row of count 0.
+complete or its read has ended with an error. Updates start in the order in
+which their visits ended. A visit whose row read ended with an error is
+updated as a row of count 0.
+
+A visit that took its row from the buffer of the previous update of its bin
+(Section 7.3) is updated in that same buffer, so its update also waits for
+the last response of the previous row write. A finished row waits for its
+write while another row write is in progress, and no update starts while a
+row waits, so at most one row write waits behind the one in progress.
 
 The update takes from the visit its bin, n, g, its count c (0 after a read
 error or for a row of count 0) and K. K is the value in force at the end of
@@ -382,18 +394,26 @@ While a visit runs in bin b, the row of bin (b + s) mod 2^AB is fetched into
 the next-row buffer, where s is the signed step of the last change of bin,
 taken in -2^(AB-1) .. 2^(AB-1) - 1 and +1 after reset. An antenna that moves
 two bins per group is therefore followed, and after a reversal the prefetch
-follows the new direction. A row of count 0 needs no read. A pending row is
-not fetched. When a visit starts in the prefetched bin and its row is
-complete, its groups are mapped from the first. Otherwise the row is read on
-demand when the visit starts, and the first group after a jump or a reversal
-is not mapped.
+follows the new direction. The step is kept across CLEAR and geometry
+changes. The first accepted group after a geometry change does not change
+it, and the next change of bin is measured from that group's bin. A row of
+count 0 needs no read. A pending row is not fetched.
+
+When a visit starts in the prefetched bin and its row is complete, its
+groups are mapped from the first. Otherwise the row is read on demand, and
+the first group after a jump or a reversal is not mapped. The on-demand
+read is requested when the visit starts. It is issued once no other row
+read is in progress and a row buffer is free, which can be after the visit
+has ended, and the visit's update then waits for it.
 
 7.3 Pending rows and read-after-write order
 -------------------------------------------
 
 A row is pending from the end of a visit in its bin that passes it to the
 update until the last response of its row write arrives. A pending row is
-never read. A visit that starts in a pending row, which happens to a staring
+read only by the on-demand read of the visit that made it pending, when that
+visit ended before its row arrived, and no other read of a pending row is
+issued. A visit that starts in a pending row, which happens to a staring
 antenna at VISIT_MAX, to ENABLE cleared and set within one bin and to a
 reversal, reads no memory. It waits for the update to finish and takes the
 new row and the new count from the update's buffer, and its groups whose
@@ -401,8 +421,9 @@ decisions come before that are not mapped. Every other row is read only
 after every write of it has had its response, so a visit always starts from
 what the last update of its bin wrote.
 
-A row read is never issued while a write of the same row has no response,
-and the update of a visit never starts before its own row is complete.
+A row read is never issued while a write of the same row waits to be
+issued or has no response, and the update of a visit never starts before
+its own row is complete or its read has ended with an error.
 
 8 Errors and special groups
 ===========================
@@ -460,7 +481,9 @@ Burst length                                          1 to 16 beats
 4 KiB boundary                                        Never crossed
 Write strobes                                         All set on every beat
 WLAST                                                 On the last beat of each burst only
-W beats                                               In the order of their bursts
+W beats                                               In the order of their bursts,
+                                                      each burst from the cycle after
+                                                      its AW handshake
 Outstanding read bursts (AR handshake to last R)      At most 4
 Outstanding write bursts (AW handshake to B)          At most 4
 Valid held until handshake                            Every channel, payload stable
@@ -469,15 +492,18 @@ Valid independent of ready                            Every channel
                                                       ``rst_n`` rises
 AxCACHE, AxPROT                                       AXI_ATTR as sampled at the first
                                                       cell of the latest accepted group
-                                                      before the row's first burst
+                                                      whose ``tap_first`` beat came at
+                                                      least 4 cycles before the row's
+                                                      first AR or AW valid, the same
+                                                      for every burst of the row
 Valids during reset and the two cycles after          Low
 ====================================================  ====================================
 
-W beats may be sent before, with or after their AW handshake, so the memory
-port must accept either order. Any ready pattern and any response latency
-are accepted. The responses of one direction arrive in request order, as the
-protocol requires of one ID, and reads and writes are ordered only by the
-rule of Section 7.3.
+Because a burst's data follows its address, a memory port that takes no
+data before the address cannot stall the master. Any ready pattern and any
+response latency are accepted. The responses of one direction arrive in
+request order, as the protocol requires of one ID, and reads and writes are
+ordered only by the rule of Section 7.3.
 
 One row read and one row write can be in progress at once. A row's bursts
 are issued in address order. The rate needed is modest. A visit of one group
@@ -511,8 +537,7 @@ Offset  Name             Type   Reset        Description
 ======  ===============  =====  ===========  =================================
 0x000   ID               RO     0x504B434D   Block identifier
 0x004   CTRL             RW     0            [0] ENABLE, [1] CLEAR
-0x008   STATUS           RO     0            State (10.4), bit 4 may be set
-                                             just after reset
+0x008   STATUS           RO     0            State (10.4)
 0x00C   BASE             RW     0            [31:12] map base, [11:0] zero
 0x010   GEOM             RW     0x00000802   [2:0] RS, [11:8] AB
 0x014   UPDATE           RW     0x00000403   [2:0] K, [15:8] LEARN
@@ -578,13 +603,13 @@ STATUS          0     ENABLE in force: set when a group is accepted, cleared whe
 STATUS          1     A visit is open
 STATUS          2     The update is busy or has a visit waiting
 STATUS          3     A row read or write is queued or outstanding
-STATUS          4     The count table is being cleared
+STATUS          4     A CLEAR is being applied
 ==============  ====  ===========================================================
 
-The count table is cleared by an internal walk after reset, CLEAR and a
-geometry change. The walk takes at most 1,040 cycles and changes nothing
-visible but STATUS bit 4, because every count reads as 0 from the cycle
-after the clear.
+Reset, CLEAR and a geometry change clear the count table in one cycle, so
+every count reads as 0 from the cycle after the clear. STATUS bit 4 reads 1
+only to a read whose setup cycle directly follows the access cycle of a
+write that sets CTRL.CLEAR. Reset and geometry changes do not set it.
 
 10.5 Counters
 -------------
@@ -658,14 +683,12 @@ ENABLE cleared and set with no group open          The visit ends at the clearin
 CLEAR and a group's first cell                     The group sees the counts before the clear.
                                                    Its visit is dropped in the cycle after the
                                                    group's last beat.
-CLEAR and the first cell of a group in a new bin   The old visit ended at that first cell and
-                                                   its update started before the clear, so the
-                                                   update writes its row but enters no count.
+CLEAR and the first cell of a group in a new bin   The old visit ended at that first cell,
+                                                   before the clear, so its update writes its
+                                                   row but enters no count (Section 5.6).
 CLEAR while an update or row write runs            They complete in memory and enter no count
 CLEAR and the last response of a row write         The response belongs to a write from before
                                                    the clear and changes no count
-CLEAR while the table is being cleared             The clear is repeated and ends no later than
-                                                   1,040 cycles after the second write
 Geometry change (register, L or M) at a first      The map is cleared before the group is
 cell                                               looked up, the group sees count 0 and starts
                                                    a new visit
@@ -674,8 +697,10 @@ Visit at VISIT_MAX and the next group              The 256th group starts a new 
                                                    pending row
 Pending row met by a reversal                      The visit waits for the update and takes its
                                                    row. Its groups before that are unmapped.
-Read of a row met by an update of the same bin     Cannot occur: a pending row is not read and
-                                                   an update waits for its own row
+Read of a row met by an update of the same bin     Cannot occur: a pending row is read only
+                                                   for the visit that ended before its row
+                                                   arrived, and that visit's update waits for
+                                                   the read
 Error response on the last beat of a row read      As on any beat: the row never becomes
                                                    complete
 Error response on the last B response of a row     As on any response: count 0 at that response
@@ -692,9 +717,9 @@ IRQ_STATUS clear and a new event on that bit       The bit stays set
 12 Reset
 ========
 
-Reset clears every control state, the count table (by the walk of Section
-10.4), the prefetch step, the counters and the interrupt state, and loads
-the reset values of Section 10. Buffer and accumulator contents are not
+Reset clears every control state, the count table (Section 10.4), the
+prefetch step, the counters and the interrupt state, and loads the reset
+values of Section 10. Buffer and accumulator contents are not
 cleared, and none is read before it is written or cleared. While ``rst_n``
 is low, ``map_valid``, ``pready``, ``irq``, every AXI valid,
 ``m_axi_rready`` and ``m_axi_bready`` are low. The block leaves reset two
