@@ -437,7 +437,9 @@ Case                                           Outcome
 Oversize group, n above 1,024                  Not mapped, not accumulated, returns invalid.
                                                Ends the open visit and opens none.
                                                CNT_OVERSIZE, CNT_UNMAPPED, CNT_NOT_ACC + 1,
-                                               OVERSIZE.
+                                               OVERSIZE. CNT_FLAGGED + 1 as well when
+                                               the group carries ``tap_short`` or
+                                               ``tap_lost``.
 Group with ``tap_short`` or ``tap_lost``       Mapped as usual, not accumulated, part of its
                                                visit. CNT_FLAGGED, CNT_NOT_ACC + 1.
 Accumulator still held at the first cell       Mapped as usual, not accumulated.

@@ -227,6 +227,8 @@ class CmapModel:
 
         if g.probe[1] is not None and g.probe[1] != g.bin:
             self._fail("group %d probed in bin %d, expected %d" % (g.seq, g.probe[1], g.bin))
+        if g.flagged:
+            counters["CNT_FLAGGED"] += 1
         if g.oversize:
             counters["CNT_OVERSIZE"] += 1
             counters["CNT_NOT_ACC"] += 1
@@ -236,7 +238,6 @@ class CmapModel:
             return
 
         if g.flagged:
-            counters["CNT_FLAGGED"] += 1
             if g.accumulated:
                 self._fail("flagged group %d accumulated" % g.seq)
         elif not g.accumulated:

@@ -44,23 +44,29 @@ def ideal_log(folder):
         groups.append(g)
     assert model.finish() == []
 
+    by_seq = {g.seq: g for g in groups}
+    returns = cmap_check.Returns(by_seq, {})
     for g in groups:
         lines.append("G %d %d %d %d %d %d" % (g.first + 2, g.seq, g.bin, 1, int(g.valid), g.accumulated))
         for r, level in enumerate(g.levels):
             t = g.first + 8 * r
             lines.append("T %d %d %d %04x" % (t, g.seq, r, level))
-            valid, threshold = cmap_check.cell_return({g.seq: g}, g.seq, r)
+            valid, threshold = returns.expected(g.seq, r)
             lines.append("M %d %d %04x" % (t + 6, valid, threshold))
     for visit in model.visits:
         if visit.probe_cycle is not None:
             lines.append("V %d %d %d 0" % (visit.probe_cycle, visit.bin, visit.accumulated))
-    by_seq = {g.seq: g for g in groups}
+    triggers = max(summary[2] for summary in summaries.values()) + 1
+    times = [0x150000000045 + 0x1000 * index for index in range(triggers)]
+    for index, time in enumerate(times):
+        lines.append("P %d %016x" % (1000 + index, time))
     for seq in sorted(summaries):
-        flags, length, trig, azim = summaries[seq]
+        flags, length, trig_index, azim = summaries[seq]
+        trig = times[trig_index] if trig_index >= 0 else 0
         hits = 0
         for r in range(length):
             level, cfar, depth = cells[(seq, r)]
-            valid, map_threshold = cmap_check.cell_return(by_seq, seq, r)
+            valid, map_threshold = returns.expected(seq, r)
             threshold, from_map = det.combine(infos[seq]["mode"], cfar, valid, map_threshold)
             hit = det.decide(level, threshold)
             lines.append("D %d %d %d %d %04x %04x" % (100 + r, seq, r, hit, level, threshold))
