@@ -1026,8 +1026,9 @@ Specification, Section 7, are covered in the cycle where the two requests
 meet. A case places a write against a sweep start from the start lag of
 Section 3.2 of that specification, and the testbench counts the
 configuration writes that fall one cycle before, in and one cycle after a
-start, and the ENABLE writes in a start cycle, against the counts in the
-case's params.txt, in both simulators.
+start, the ENABLE writes in a start cycle and the FLUSH writes in and one
+cycle after a start, against the counts in the case's params.txt, in both
+simulators.
 
 The probe ``pk_plx_start_probe``, bound to ``pk_plx_in_seq``, gives the
 testbench the start strobe, the pass end, the flush start and end, and the
@@ -1047,6 +1048,8 @@ Cover point                    Run                     Event
 c_plx_start_cfg_write          plx_start_write         Configuration write in the
                                                        start cycle
 c_plx_start_enable_write       plx_start_enable        ENABLE write in the start
+                                                       cycle
+c_plx_start_flush_write        plx_start_flush         FLUSH write in the start
                                                        cycle
 c_plx_flush_pass_end           plx_flush_pass_end      FLUSH written as a pass
                                                        ends, a sweep waiting
@@ -1072,7 +1075,7 @@ Requests in one cycle                               Case                   Check
 ==================================================  =====================  =================================
 Configuration write and a sweep start               plx_start_write        Plots, ``a_start_config``
 ENABLE write and a sweep start                      plx_start_enable       Plots, ``a_start_config``
-FLUSH write and a sweep start                       none                   ``a_flush_first`` allows it
+FLUSH write and a sweep start                       plx_start_flush        Plots, ``a_flush_first``
 FLUSH write and the end of a pass                   plx_flush_pass_end     ``a_flush_first``
 FLUSH write and the end of a flush                  plx_same_cycle         Plots, FLUSH and FLUSH_DONE
 A beat accepted and the stall of the open sweep     plx_stall_beat         Plots and counters
@@ -1100,18 +1103,26 @@ probe checks the same rule inside the block. ``a_flush_first`` holds in
 every run of ``make test-plx`` on ``tb_plx``. The chained runs on ``tb_chain`` do not
 carry these assertions.
 
+``plx_start_flush`` writes FLUSH one cycle before, in and one cycle after
+the start of a sweep from idle, each in a block of its own. The sweep before
+the raced one opens a plot, and the raced sweep extends it. A write in or
+after the start cycle leaves the sweep to start, and the flush after its
+pass closes the plot with 2 sweeps. The write before the start is due when
+the sweep would start, so the flush runs first and closes the plot with 1
+sweep, and the raced sweep starts a new plot that ages out. The testbench
+counts the writes in and after a start, and it counts the write before as
+the one flush that starts with a sweep waiting.
+
 ``plx_irq_clear_flush`` follows each of three flushes with a train of
 FLUSH_DONE clears, the trains one cycle apart, so that one clear meets the
 end of a flush. The last clears come after the flush, so the final
 IRQ_STATUS read does not show the race, and only the assertion does.
 
-Three rows are not driven. The specification does not give the cycle in
+Two rows are not driven. The specification does not give the cycle in
 which a counter is incremented or a close queue entry is freed, relative to
-the port, so the model cannot place the read or the close in that cycle. A
-FLUSH write at a sweep start from idle is placed by no case, although the
-start lag of Section 3.2 would allow it. The cover point
-``c_plx_close_at_free`` is bound for the close and is not reached by any
-case.
+the port, so the model cannot place the read or the close in that cycle. The
+cover point ``c_plx_close_at_free`` is bound for the close and is not
+reached by any case.
 
 9.8 Report path, capacity and input timing
 ------------------------------------------

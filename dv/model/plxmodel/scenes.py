@@ -64,6 +64,7 @@ SEEDS = {
     "plx_stall_beat":       7140,
     "plx_flush_waiting":    7141,
     "plx_irq_clear_flush":  7142,
+    "plx_start_flush":      7143,
 }
 
 # Review rows that each scene covers
@@ -1138,6 +1139,39 @@ def plx_start_enable(seed=SEEDS["plx_start_enable"]):
               "start_enable_at": len(events)}
     events.append(flush)
     return PlxScene("plx_start_enable", seed, records, settings(),
+                    events=events, params=params)
+
+
+def plx_start_flush(seed=SEEDS["plx_start_flush"]):
+    """FLUSH written one cycle before, in and one cycle after a sweep start from idle.
+
+    A target opens a plot in the sweep before the raced one and returns in
+    it. A write before the start flushes that plot alone, and the raced
+    sweep starts a new plot that later ages out. A write in or after the
+    start lets the raced sweep extend the plot, which the flush after its
+    pass closes with two sweeps. Each offset gets a block of its own.
+    The testbench counts the writes in and after a start. The write before
+    holds the start back, so it is counted as the one flush that starts
+    with a sweep waiting.
+    """
+    build = StreamBuilder(seq=0x5A00, azimuth=0x4400, cells=512)
+    lead_in(build)
+    openings = []
+    for index, _ in enumerate(RACE_OFFSETS):
+        target = cells(60 + 40 * index, (3.0, 4.5, 3.5))
+        build.sweep(target).advance(16)
+        openings.append(len(build.records))
+        build.sweep(target).advance(16)
+        empties(build, 3, 16)
+    records = pace(build.records)
+
+    flush = regs.CTRL_ENABLE | regs.CTRL_FLUSH
+    events = [start_write(records, opening, offset, "CTRL", flush)
+              for opening, offset in zip(openings, RACE_OFFSETS)]
+    params = {"start_cfg_before": 0, "start_cfg_at": 0, "start_cfg_after": 0,
+              "start_enable_at": 0, "start_flush_at": 1, "start_flush_after": 1,
+              "flush_sweep_waiting": 1}
+    return PlxScene("plx_start_flush", seed, records, settings(),
                     events=events, params=params)
 
 

@@ -6,6 +6,7 @@ import dataclasses
 import pytest
 
 from plxmodel import casefile, scenes
+from plxmodel import plot as plot_fields
 from plxmodel.casefile import RaceAnchor, scene_folder
 from plxmodel.records import BEATS
 
@@ -14,6 +15,10 @@ def outcome(scene):
     folder, model = scene_folder(scene)
     beats = [beat for plot in model.plots for beat in plot.beats()]
     return beats, dict(model.counters), folder
+
+
+def race_events_of(scene):
+    return [scene.events[index] for index in race_events(scene)]
 
 
 def race_events(scene):
@@ -46,6 +51,23 @@ def test_start_enable_counts():
     assert len(race_events(scene)) == scene.params["start_enable_at"] == 4
 
 
+def test_start_flush_placement():
+    scene = scenes.plx_start_flush()
+    openings = scenes.sweep_starts(scene.records)
+    for (position, anchor, name, _), offset in zip(race_events_of(scene), scenes.RACE_OFFSETS):
+        access = int(anchor[1:]) + scenes.ACCESS_LAG
+        opening = position if offset < 0 else position - 1
+        assert opening in openings and name == "CTRL"
+        assert access == scene.records[opening].cycle + casefile.SWEEP_START_LAG + offset
+
+
+def test_start_flush_outcome():
+    """A write before the start flushes a one-sweep plot, one in or after it a two-sweep plot."""
+    plots = outcome(scenes.plx_start_flush())[2].plots
+    flushed = [plot for plot in plots if plot.flags & plot_fields.FLUSHED]
+    assert [plot.sweeps for plot in flushed[:3]] == [1, 2, 2]
+
+
 def test_stall_beat_at_the_stall():
     scene = scenes.plx_stall_beat()
     gaps = [later.cycle - (earlier.cycle + BEATS - 1)
@@ -65,7 +87,7 @@ def flipped(scene, index):
     return dataclasses.replace(scene, events=events)
 
 
-@pytest.mark.parametrize("name", ["plx_start_write", "plx_start_enable"])
+@pytest.mark.parametrize("name", ["plx_start_write", "plx_start_enable", "plx_start_flush"])
 def test_every_start_race_shows(name):
     scene = scenes.SCENES[name]()
     reference = outcome(scene)[:2]

@@ -189,6 +189,8 @@ module pk_plx_cov #(
   cover property (disable iff (!rst_sync_n) go_start && cfg_write);
   c_plx_start_enable_write :
   cover property (disable iff (!rst_sync_n) go_start && ctrl_write && pwdata[PLX_CTRL_ENABLE] != csr_enable);
+  c_plx_start_flush_write :
+  cover property (disable iff (!rst_sync_n) go_start && flush_write);
   c_plx_flush_pass_end :
   cover property (disable iff (!rst_sync_n) asc_pass_done && flush_write && hd_valid);
   c_plx_flush_end_write :

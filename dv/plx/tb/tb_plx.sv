@@ -191,6 +191,8 @@ module tb_plx;
     watchdog        = 20000;
     expect_cfg_races    = '{-1, -1, -1};
     expect_enable_races = -1;
+    expect_flush_races  = '{-1, -1};
+    expect_waiting_flushes = -1;
     expect_pass_end_flushes = 0;
     expect_flush_end_clears = 0;
     fd = $fopen({case_dir, "/params.txt"}, "r");
@@ -210,6 +212,9 @@ module tb_plx;
         "start_cfg_at":        expect_cfg_races[1] = value;
         "start_cfg_after":     expect_cfg_races[2] = value;
         "start_enable_at":     expect_enable_races = value;
+        "start_flush_at":      expect_flush_races[0] = value;
+        "start_flush_after":   expect_flush_races[1] = value;
+        "flush_sweep_waiting": expect_waiting_flushes = value;
         "flush_pass_end_min":  expect_pass_end_flushes = value;
         "flush_end_clear_min": expect_flush_end_clears = value;
         default:               ;
@@ -624,6 +629,10 @@ module tb_plx;
   int start_enable_races;
   int expect_cfg_races[3];
   int expect_enable_races;
+  int start_flush_races[2];
+  int expect_flush_races[2];
+  int waiting_flushes;
+  int expect_waiting_flushes;
   int pass_end_flushes;
   int expect_pass_end_flushes;
   int flush_end_clears;
@@ -745,6 +754,18 @@ module tb_plx;
           $display("START run cycle %0d: configuration write %03h in the cycle after", run_cycle - base_cycle - 1,
                    paddr);
         end
+        if (sweep_start && flush_write) begin
+          start_flush_races[0]++;
+          $display("START run cycle %0d: FLUSH write in the start cycle", run_cycle - base_cycle);
+        end
+        if (start_before && flush_write) begin
+          start_flush_races[1]++;
+          $display("START run cycle %0d: FLUSH write in the cycle after", run_cycle - base_cycle - 1);
+        end
+        if (flush_start && dut.u_in.u_seq.u_start_probe.waiting) begin
+          waiting_flushes++;
+          $display("START run cycle %0d: flush started with a sweep waiting", run_cycle - base_cycle);
+        end
         if (pass_end && flush_write && dut.u_in.u_seq.u_start_probe.waiting) begin
           pass_end_flushes++;
           $display("START run cycle %0d: FLUSH written as a pass ended with a sweep waiting",
@@ -770,11 +791,20 @@ module tb_plx;
              start_cfg_races[0], start_cfg_races[1], start_cfg_races[2]);
     $display("START ENABLE writes at a start %0d, FLUSH writes at a pass end %0d, FLUSH_DONE clears at a flush end %0d",
              start_enable_races, pass_end_flushes, flush_end_clears);
+    $display("START FLUSH writes at/after a start %0d %0d, flushes started with a sweep waiting %0d",
+             start_flush_races[0], start_flush_races[1], waiting_flushes);
     if (test_name != "case") return;
     foreach (names[i])
       if (expect_cfg_races[i] >= 0 && start_cfg_races[i] != expect_cfg_races[i])
         fail($sformatf("%0d configuration writes %s a sweep start, the case places %0d", start_cfg_races[i],
                        names[i], expect_cfg_races[i]));
+    foreach (expect_flush_races[i])
+      if (expect_flush_races[i] >= 0 && start_flush_races[i] != expect_flush_races[i])
+        fail($sformatf("%0d FLUSH writes %s a sweep start, the case places %0d", start_flush_races[i],
+                       names[i+1], expect_flush_races[i]));
+    if (expect_waiting_flushes >= 0 && waiting_flushes != expect_waiting_flushes)
+      fail($sformatf("%0d flushes started with a sweep waiting, the case places %0d", waiting_flushes,
+                     expect_waiting_flushes));
     if (expect_enable_races >= 0 && start_enable_races != expect_enable_races)
       fail($sformatf("%0d ENABLE writes in a sweep start cycle, the case places %0d", start_enable_races,
                      expect_enable_races));
