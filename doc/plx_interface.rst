@@ -587,10 +587,11 @@ coming never stalls. The rule ends a sweep whose source has stopped, for
 example after a reset of ``pk_cfar`` alone, which would otherwise hold the
 flush and the open plots for good.
 
-A flush closes every open plot with FLUSHED in list order, empties the list
-and the boundary queue, and takes at most PLOT_MAX cycles. It applies rule 1
-of Section 4.5 to each plot first, and its closes are qualified and queued
-like any others. When it ends, FLUSH reads 0 again and
+A flush closes every open plot with FLUSHED in list order, one plot per
+cycle from its first cycle, empties the list and the boundary queue, and
+ends in the cycle after its last close, so it takes at most PLOT_MAX cycles.
+It applies rule 1 of Section 4.5 to each plot first, and its closes are
+qualified and queued like any others. When it ends, FLUSH reads 0 again and
 IRQ_STATUS.FLUSH_DONE is set. STATUS.ENABLED is set when a sweep starts with
 ENABLE set and cleared when a flush ends with ENABLE clear.
 Writing 1 to FLUSH requests a flush. It reads 1 until the flush ends, and a
@@ -632,6 +633,9 @@ Bit  Name         Event
 7 Concurrent requests
 =====================
 
+7.1 Outcomes
+------------
+
 Wherever two requests meet on one register or resource, the outcome is given
 in the table below. For a read the cycle is its setup cycle, and for a write
 its access cycle.
@@ -666,6 +670,85 @@ A drop and the next queued close                 The drop is counted in that plo
 
 At most one plot closes per cycle, so closes are never ordered by anything
 but the pass.
+
+7.2 Event cycles
+----------------
+
+The cycles below place each event of Section 7.1 relative to the ports.
+Cycle 0 is the cycle in which the named beat is accepted or the named APB
+write has its access cycle, and cycle n is the n-th cycle after it. A counter
+changes at the end of its increment cycle, so a read whose setup cycle is the
+increment cycle returns the old value and a read one cycle later returns the
+new value. An IRQ_STATUS bit is set at the end of the same cycle as its
+counter increments, and FLUSH_DONE at the end of the cycle in which the flush
+ends.
+
+The increment cycles of the counters are given in the table below.
+
+=============  ================================================================
+Counter        Increment cycle
+=============  ================================================================
+CNT_RECORDS    Cycle 2 after the ``s_axis_tlast`` beat of the record
+CNT_INPUT_ERR  Cycle 2 after the beat at which the error is found. This is the
+               first beat for an unknown type, the beat with ``s_axis_tlast``
+               for a record that ends early, the third beat for a missing
+               ``s_axis_tlast``, and the ``s_axis_tlast`` beat in the other
+               cases of Section 3.4.
+CNT_SWEEPS     Cycle 2 after the ``s_axis_tlast`` beat of the record that ends
+               the sweep. A summary that ends two sweeps adds one in cycle 2
+               and one in cycle 3. A stalled sweep (Section 6.3) ends in cycle
+               65,537 after the last accepted beat, or in the first later cycle
+               in which a flush is due, and the count increments in the cycle
+               after it ends.
+CNT_REPORTED   The cycle in which the ``m_axis_tlast`` beat is accepted
+CNT_DROPPED    The cycle of the close
+CNT_REJECTED   Cycle 1 after the report path takes the plot from the queue
+CNT_PLOT_FULL  Cycle 17 after the summary's ``s_axis_tlast`` beat, for the
+               arrangement given below
+=============  ================================================================
+
+A flush that is requested while no sweep is in progress and no flush runs
+starts in cycle 2 after the access cycle of the FLUSH write. It closes the
+open plots in list order in cycles 2 to P + 1, where P is the number of open
+plots, and it ends in cycle P + 2, or in cycle 3 when no plot is open. FLUSH
+therefore reads 0 and FLUSH_DONE reads 1 from a read whose setup cycle is one
+cycle later.
+
+The report path takes a closed plot from the queue in the fourth cycle after
+its close when the queue held no earlier plot, no close follows in the next
+cycle, the report path holds no plot and its previous take was at least 8
+cycles earlier. A flush of one open plot into an idle report path thus takes
+that plot in cycle 6 after the FLUSH write, and a rejected plot adds to
+CNT_REJECTED in cycle 7.
+
+When the report path holds two plots and the close queue is full, the entry
+at the head of the queue is freed by the end of a record. With the
+``m_axis_tlast`` beat accepted in cycle 0, the report path reads the head
+plot's storage in cycle 1, takes it in cycle 2 and frees its entry at the
+end of cycle 3. This holds when its previous take was at least 8 cycles
+before cycle 2, unless the pass reads or writes the plot storage in cycle 1
+or returns an id in cycle 2, which a flush that starts in cycle 3 or later
+never does. A close in cycle 3 therefore finds the queue full and is
+dropped, and a close in cycle 4 takes the freed entry.
+
+CNT_PLOT_FULL is placed with the following arrangement. PLOT_MAX plots are
+open, no sweep is in progress, no flush is due and the input FIFO is empty.
+A sweep then opens with one detection record whose range lies more than
+GAP_R + 1 cells below every open plot, followed by its summary, the six beats
+accepted in consecutive cycles. The run of that detection needs a new plot,
+and CNT_PLOT_FULL increments in cycle 17 after the summary's
+``s_axis_tlast`` beat.
+
+A sweep that opens while no sweep is in progress, no flush is due and the
+input FIFO is empty starts in cycle 7 after the first beat of its opening
+record (Section 3.2). A FLUSH write whose access cycle is cycle 7 or later
+leaves that sweep to start first, and the flush runs after its pass. A FLUSH
+write whose access cycle is cycle 6 or earlier makes the flush due before the
+start, so the flush runs first and the sweep starts once it has ended. The
+sweep samples the configuration and ENABLE in cycle 7, so it takes the old
+value of a write whose access cycle is cycle 7 and the new value of one in
+cycle 6 or earlier. Note that clearing ENABLE while STATUS.ENABLED is set
+makes a flush due, as a FLUSH write does.
 
 8 Reset
 =======
