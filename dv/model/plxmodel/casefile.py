@@ -44,6 +44,15 @@ EDGE_MARGIN = 16
 # empty (Plot Extractor Interface Specification, Section 3.2).
 SWEEP_START_LAG = 7
 
+# Event cycles of the same specification, Section 7.2: a counter increments
+# COUNT_LAG cycles after the tlast beat of its record, a flush from idle
+# closes its first plot FLUSH_CLOSE_LAG cycles after the access cycle of the
+# FLUSH write, and the head entry of a full close queue is freed at the end of
+# cycle QUEUE_FREE_LAG after the tlast beat of a plot record.
+COUNT_LAG = 2
+FLUSH_CLOSE_LAG = 2
+QUEUE_FREE_LAG = 3
+
 
 class RaceAnchor(str):
     """A ``c<n>`` anchor placed against an event inside the extractor.
@@ -154,8 +163,13 @@ def scene_folder(scene):
             if name == "SINK":
                 key = "sink_stall_from" if value else "sink_stall_until"
                 assert key not in folder.params, "one sink stall per case"
-                folder.params[key] = edge_cycle(scene.records, offered, index)
+                if anchor is None:
+                    folder.params[key] = edge_cycle(scene.records, offered, index)
+                else:
+                    folder.params[key] = int(anchor[1:])
                 model.stall_sink(bool(value))
+            elif name == "SENT":
+                model.send_one()
             elif name == "IDLE":
                 assert offered[index] - offered[index - 1] > STALL_IDLE + 1000
                 model.stall_input()

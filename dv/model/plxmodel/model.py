@@ -13,7 +13,9 @@ report path holds REPORT_HELD qualified plots and then takes no plot from
 the queue, not even one that it would reject, so the close queue fills and
 later closes are dropped. This is exact only when the closes are far
 enough apart for the report path to have taken every plot it can, which
-the scenes that stall the sink arrange.
+the scenes that stall the sink arrange. A held plot counts as reported,
+and sets IRQ_STATUS.PLOT, only when its record has left, one at a time by
+send_one or all at once when the sink is released.
 """
 from copy import copy
 from dataclasses import dataclass, field
@@ -142,6 +144,7 @@ class Extractor:
         self.closes = []
         self.queue = []
         self.held = 0
+        self.unsent = 0
         self.sink_stalled = False
         self.lost_queued = 0
         self.lost_carried = 0
@@ -209,7 +212,20 @@ class Extractor:
         self.sink_stalled = stalled
         if not stalled:
             self.held = 0
+            while self.unsent:
+                self._sent()
         self._report()
+
+    def send_one(self):
+        """The sink takes the oldest held record and stalls again."""
+        assert self.sink_stalled and self.unsent, "no held record to send"
+        self.held -= 1
+        self._sent()
+        self._report()
+
+    def _sent(self):
+        self.unsent -= 1
+        self._count("CNT_REPORTED", regs.IRQ_PLOT)
 
     def _count(self, name, irq=0):
         self.counters[name] = (self.counters[name] + 1) & 0xFFFFFFFF
@@ -609,10 +625,12 @@ class Extractor:
                 self._count("CNT_REJECTED")
                 continue
             self.lost_carried = 0
+            self.plots.append(self._record(plot, spanned, min(lost, LOST_MAX)))
             if self.sink_stalled:
                 self.held += 1
-            self.plots.append(self._record(plot, spanned, min(lost, LOST_MAX)))
-            self._count("CNT_REPORTED", regs.IRQ_PLOT)
+                self.unsent += 1
+            else:
+                self._count("CNT_REPORTED", regs.IRQ_PLOT)
 
     def _record(self, plot, spanned, lost):
         range_centroid = (32 * plot.sum_wr + plot.sum_w) // (2 * plot.sum_w)
