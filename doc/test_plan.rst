@@ -1065,6 +1065,8 @@ c_plx_enable_reset_midsweep    plx_enable_midsweep     ENABLE set again inside a
                                                        enabled sweep
 c_plx_irq_clear_event          plx_irq_clear_flush     FLUSH_DONE cleared as a
                                                        flush ends
+c_plx_count_read_increment     plx_count_read          Counter read in the cycle
+                                                       of its increment
 =============================  ======================  ===========================
 
 The case that drives each row of the concurrent request table is given in
@@ -1082,9 +1084,9 @@ A beat accepted and the stall of the open sweep     plx_stall_beat         Plots
 A waiting flush and a waiting sweep start           plx_flush_waiting      Plots, ``a_flush_first``
 FLUSH while ENABLE is clear                         plx_start_enable       FLUSH_DONE and counters
 ENABLE cleared and set again before the pass ends   plx_enable_midsweep    Plots and counters
-Counter read and its increment                      none                   none
+Counter read and its increment                      plx_count_read         Counter values, read placement
 IRQ_STATUS clear and a new event on that bit        plx_irq_clear_flush    ``a_irq_clear_event``
-A close and the report path freeing a queue entry   none                   none
+A close and the report path freeing a queue entry   plx_close_at_free      Lost count, CNT_DROPPED
 A drop and the next queued close                    plx_close_queue_full   Lost count in the plot records
 ==================================================  =====================  =================================
 
@@ -1118,11 +1120,35 @@ FLUSH_DONE clears, the trains one cycle apart, so that one clear meets the
 end of a flush. The last clears come after the flush, so the final
 IRQ_STATUS read does not show the race, and only the assertion does.
 
-Two rows are not driven. The specification does not give the cycle in
-which a counter is incremented or a close queue entry is freed, relative to
-the port, so the model cannot place the read or the close in that cycle. The
-cover point ``c_plx_close_at_free`` is bound for the close and is not
-reached by any case.
+The two remaining races are placed from the event cycles of Section 7.2 of
+the specification. The testbench checks their placement at the ports alone,
+so a race that slips by a cycle fails the case even where the values would
+not show it.
+
+``plx_count_read`` reads CNT_RECORDS, CNT_INPUT_ERR and CNT_SWEEPS with the
+setup cycle one cycle before, in and one cycle after the increment, which
+falls 2 cycles after the ``s_axis_tlast`` beat of the second detection, of a
+detection whose level is not above its threshold and of the summary of a
+sweep. The reads before and in the increment cycle return the old count and
+the read after it the new one. The plot of those sweeps then closes into a
+stalled sink. The sink is released so that a read of CNT_REPORTED has its
+setup cycle in the cycle of the ``m_axis_tlast`` beat, which returns 0, and
+a read 3 cycles later returns 1. The testbench counts the reads against the
+tlast beats (3 before, 4 in and 3 after an increment).
+
+``plx_close_before_free``, ``plx_close_at_free`` and ``plx_close_after_free``
+run at PLOT_MAX 8 with the sink stalled. Ten closes fill the report path and
+the close queue while one target stays open. The sink is released, and the
+head entry is freed at the end of cycle 3 after the ``m_axis_tlast`` beat of
+the held record. A FLUSH write from idle closes the open plot in cycle 2, 3
+or 4 after that beat. The close in cycle 2 or 3 is dropped, so CNT_DROPPED
+reads 1 and the plot closed by the final flush carries a lost count of 1.
+The close in cycle 4 takes the freed entry and is reported with FLUSHED. The
+testbench checks that the FLUSH write has its access cycle 0, 1 or 2 cycles
+after an ``m_axis_tlast`` beat. The cover point ``c_plx_close_at_free`` is
+bound for the close in cycle 3. It is left out of the table above while
+``plx_close_before_free`` and ``plx_close_at_free`` are known failures,
+because those run in ``make test-plx`` alone.
 
 9.8 Report path, capacity and input timing
 ------------------------------------------

@@ -12,8 +12,10 @@ threshold BASE.
 from dataclasses import dataclass, field
 
 from . import casefile, regs
-from .casefile import SWEEP_START_LAG, RaceAnchor
+from .casefile import (COUNT_LAG, FLUSH_CLOSE_LAG, QUEUE_FREE_LAG, SWEEP_START_LAG,
+                       RaceAnchor)
 from .model import REPORT_HELD
+from .plot import BEATS as PLOT_BEATS
 from .records import BEATS, FLAG_MERGED, FLAG_OVERFLOW, StreamBuilder, Summary
 from .scene import (CircularScan, Scene, SectorScan, Target, TimeBase,
                     cfar_set, q610)
@@ -65,6 +67,10 @@ SEEDS = {
     "plx_flush_waiting":    7141,
     "plx_irq_clear_flush":  7142,
     "plx_start_flush":      7143,
+    "plx_count_read":       7144,
+    "plx_close_before_free": 7145,
+    "plx_close_at_free":    7146,
+    "plx_close_after_free": 7147,
 }
 
 # Review rows that each scene covers
@@ -119,11 +125,13 @@ class PlxScene:
     and take effect before record `position`. A register name is an APB
     write, issued at the anchor of the case folder's apb.txt. READ takes a
     (register, mask) value and IRQ checks the irq pin, both against the
-    model at that point. SINK stalls (1) or releases (0) the plot sink, and
-    IDLE marks an input pause long enough for the open sweep to stall. Both
-    need stamped records around them. closing holds (name, value) events
-    issued at the end, after the counters are read. notes go into
-    params.txt as comments.
+    model at that point. SINK stalls (1) or releases (0) the plot sink,
+    halfway between stamped records or, with a ``c<n>`` anchor, from cycle n
+    (a stall) or after cycle n (a release). SENT tells the model that the
+    oldest held record has left the stalled sink. IDLE marks an input pause
+    long enough for the open sweep to stall, between stamped records.
+    closing holds (name, value) events issued at the end, after the counters
+    are read. notes go into params.txt as comments.
     """
     name: str
     seed: int
@@ -1272,8 +1280,104 @@ def plx_irq_clear_flush(seed=SEEDS["plx_irq_clear_flush"], writes=16):
     return PlxScene("plx_irq_clear_flush", seed, records, settings(GAP_AZ=3),
                     events=events, params={"flush_end_clear_min": 1})
 
+# -----------------------------------------------------------------------------
+# Counter reads and queue frees raced against their events
+# -----------------------------------------------------------------------------
+def count_read(records, position, offset, register):
+    """A read whose setup cycle lies `offset` cycles from the increment of record `position`.
+
+    The increment falls COUNT_LAG cycles after the tlast beat. A read in or
+    before that cycle returns the value before the record.
+    """
+    at = records[position].cycle + BEATS - 1 + COUNT_LAG + offset
+    return (position + (offset > 0), RaceAnchor("c%d" % at), "READ", (register, 0xFFFFFFFF))
+
+
+def plx_count_read(seed=SEEDS["plx_count_read"]):
+    """Counter reads one cycle before, in and one cycle after their increments.
+
+    Each raced sweep holds two good detections, one whose level is not above
+    its threshold and its summary. CNT_RECORDS is raced at the second
+    detection, CNT_INPUT_ERR at the bad one and CNT_SWEEPS at the summary,
+    all at the sweep's offset. The plot then closes into a stalled sink,
+    which is released so that a read of CNT_REPORTED meets the tlast beat of
+    its record, and a read three cycles later sees the new count.
+    """
+    build = StreamBuilder(seq=0x6100, azimuth=0x5000, cells=512)
+    lead_in(build)
+    raced = []
+    for _ in RACE_OFFSETS:
+        raced.append(len(build.records))
+        build.sweep(cells(200, (3.0, 4.0)) + [(230, BASE, BASE)]).advance(16)
+    stall = len(build.records)
+    empties(build, 3, 16)
+    release = len(build.records)
+    empties(build, 2, 16)
+    records = pace(build.records)
+
+    events = [(stall, None, "SINK", 1)]
+    for opening, offset in zip(raced, RACE_OFFSETS):
+        events += [count_read(records, opening + 1, offset, "CNT_RECORDS"),
+                   count_read(records, opening + 2, offset, "CNT_INPUT_ERR"),
+                   count_read(records, opening + 3, offset, "CNT_SWEEPS")]
+    until = records[release - 1].cycle + SWEEP_GAP // 2
+    last_beat = until + PLOT_BEATS
+    events += [(release, RaceAnchor("c%d" % last_beat), "READ", ("CNT_REPORTED", 0xFFFFFFFF)),
+               (release, RaceAnchor("c%d" % until), "SINK", 0),
+               (release, RaceAnchor("c%d" % (last_beat + 3)), "READ", ("CNT_REPORTED", 0xFFFFFFFF))]
+    params = {"count_read_before": 3, "count_read_at": 4, "count_read_after": 3}
+    return PlxScene("plx_count_read", seed, records, settings(), events=events,
+                    params=params)
+
+
+def close_free(name, seed, offset, plot_max=8):
+    """A flushed close one cycle before, in or one cycle after a queue entry is freed.
+
+    With the sink stalled, PLOT_MAX + REPORT_HELD closes fill the report
+    path and the close queue while a target stays open. The sink is then
+    released, so the held record leaves and its tlast beat frees the head
+    entry QUEUE_FREE_LAG cycles later. FLUSH is written so that the flush
+    closes the open plot at the free plus `offset`. A close before or at
+    the free is dropped, and one after it takes the freed entry. A later
+    target closes at the end and carries any drop in its lost count.
+    """
+    build = StreamBuilder(seq=0x6200, azimuth=0x5800, cells=1024)
+    lead_in(build)
+    stall = len(build.records)
+    queue_sweeps(build, plot_max + REPORT_HELD, 100)
+    build.sweep(spots([600])).advance(16)
+    flush = len(build.records)
+    build.sweep(spots([700])).advance(16)
+    records = pace(build.records, gap=DRAIN_GAP)
+
+    until = records[flush - 1].cycle + DRAIN_GAP // 2
+    last_beat = until + PLOT_BEATS
+    write = last_beat + QUEUE_FREE_LAG + offset - FLUSH_CLOSE_LAG
+    events = [(stall, None, "SINK", 1)]
+    if offset > 0:
+        events.append((flush, None, "SENT", 0))
+    events += [(flush, RaceAnchor("c%d" % (write - ACCESS_LAG)), "CTRL",
+                regs.CTRL_ENABLE | regs.CTRL_FLUSH),
+               (flush, RaceAnchor("c%d" % until), "SINK", 0)]
+    params = {"report_held": REPORT_HELD, "flush_tlast_gap": write - last_beat}
+    return PlxScene(name, seed, records, settings(GAP_AZ=0), events=events,
+                    plot_max=plot_max, params=params)
+
+
+def plx_close_before_free(seed=SEEDS["plx_close_before_free"]):
+    return close_free("plx_close_before_free", seed, -1)
+
+
+def plx_close_at_free(seed=SEEDS["plx_close_at_free"]):
+    return close_free("plx_close_at_free", seed, 0)
+
+
+def plx_close_after_free(seed=SEEDS["plx_close_after_free"]):
+    return close_free("plx_close_after_free", seed, 1)
+
+
 # Named cases that fail on the RTL run in test-plx alone until they pass,
 # because coverage-plx fails on any failing run.
-FAILING = ()
+FAILING = ("plx_close_before_free", "plx_close_at_free")
 
 SCENES = {name: globals()[name] for name in SEEDS}

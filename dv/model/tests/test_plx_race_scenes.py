@@ -5,7 +5,7 @@ import dataclasses
 
 import pytest
 
-from plxmodel import casefile, scenes
+from plxmodel import casefile, regs, scenes
 from plxmodel import plot as plot_fields
 from plxmodel.casefile import RaceAnchor, scene_folder
 from plxmodel.records import BEATS
@@ -93,3 +93,55 @@ def test_every_start_race_shows(name):
     reference = outcome(scene)[:2]
     for index in race_events(scene):
         assert outcome(flipped(scene, index))[:2] != reference, scene.events[index]
+
+
+# -----------------------------------------------------------------------------
+# Counter reads and queue frees
+# -----------------------------------------------------------------------------
+def count_reads(scene):
+    return [event for event in scene.events
+            if event[2] == "READ" and isinstance(event[1], RaceAnchor)
+            and event[3][0] != "CNT_REPORTED"]
+
+
+def test_count_read_placement():
+    scene = scenes.plx_count_read()
+    reads = count_reads(scene)
+    assert len(reads) == 3 * len(scenes.RACE_OFFSETS)
+    for index, (position, anchor, _, _) in enumerate(reads):
+        offset = scenes.RACE_OFFSETS[index // 3]
+        record = position - 1 if offset > 0 else position
+        last_beat = scene.records[record].cycle + BEATS - 1
+        assert int(anchor[1:]) == last_beat + casefile.COUNT_LAG + offset
+
+
+def test_count_read_sides():
+    """Each raced read returns the value before its record unless it comes after the increment."""
+    scene = scenes.plx_count_read()
+    folder = outcome(scene)[2]
+    values = {}
+    for line in folder.accesses:
+        kind, anchor, address, data = line.split()[:4]
+        if kind == "R" and anchor.startswith("c"):
+            values.setdefault(int(address, 16), []).append(int(data, 16))
+    counter = {name: regs.address(name) for name in ("CNT_RECORDS", "CNT_INPUT_ERR", "CNT_SWEEPS")}
+    # before, in and after: each sweep adds 3 records, 1 error and 1 sweep
+    assert values[counter["CNT_RECORDS"]] == [2, 5, 9]
+    assert values[counter["CNT_INPUT_ERR"]] == [0, 1, 3]
+    assert values[counter["CNT_SWEEPS"]] == [1, 2, 4]
+    assert values[regs.address("CNT_REPORTED")] == [0, 1]
+
+
+@pytest.mark.parametrize("name, offset, dropped", [("plx_close_before_free", -1, 1),
+                                                   ("plx_close_at_free", 0, 1),
+                                                   ("plx_close_after_free", 1, 0)])
+def test_close_free_outcome(name, offset, dropped):
+    scene = scenes.SCENES[name]()
+    _, counters, folder = outcome(scene)
+    assert counters["CNT_DROPPED"] == dropped
+    assert folder.plots[-1].lost == dropped
+    assert scene.params["flush_tlast_gap"] == 1 + offset
+    stall_until = folder.params["sink_stall_until"]
+    write = next(int(event[1][1:]) for event in scene.events if event[2] == "CTRL")
+    close = write + scenes.ACCESS_LAG + casefile.FLUSH_CLOSE_LAG
+    assert close == stall_until + plot_fields.BEATS + casefile.QUEUE_FREE_LAG + offset

@@ -127,7 +127,7 @@ def test_scene_stream_is_legal(name):
     scene = build(name)
     assert scene.seed == scenes.SEEDS[name]
     assert set(scenes.DEFAULTS) <= set(scene.settings)
-    if name in ("plx_malformed", "plx_err_level", "plx_irq"):
+    if name in ("plx_malformed", "plx_err_level", "plx_irq", "plx_count_read"):
         return
     for seq, detections, summary in sweeps_of(scene.records):
         ranges = [d.range for d in detections]

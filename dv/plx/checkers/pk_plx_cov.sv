@@ -206,6 +206,30 @@ module pk_plx_cov #(
   c_plx_irq_clear_event :
   cover property (disable iff (!rst_sync_n)
       asc_flush_done && apb_write && paddr == PLX_REG_IRQ_STATUS && pwdata[PLX_IRQ_FLUSH_DONE]);
+  // An input counter increments two cycles after the tlast beat of its record
+  logic read_setup;
+  logic in_last;
+  logic in_last_d1;
+  logic in_last_d2;
+
+  assign read_setup = psel && !penable && !pwrite;
+  assign in_last    = in_beat && s_axis_tlast;
+
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      in_last_d1 <= 1'b0;
+      in_last_d2 <= 1'b0;
+    end else begin
+      in_last_d1 <= in_last;
+      in_last_d2 <= in_last_d1;
+    end
+  end
+
+  c_plx_count_read_increment :
+  cover property (disable iff (!rst_sync_n)
+      read_setup && (in_last_d2 && (paddr == PLX_REG_CNT_RECORDS || paddr == PLX_REG_CNT_SWEEPS ||
+                                    paddr == PLX_REG_CNT_INPUT_ERR) ||
+                     out_beat && m_axis_tlast && paddr == PLX_REG_CNT_REPORTED));
   c_plx_close_at_free :
   cover property (disable iff (!rst_sync_n) asc_cq_push && fin_cq_full && fin_id_free);
 

@@ -193,6 +193,8 @@ module tb_plx;
     expect_enable_races = -1;
     expect_flush_races  = '{-1, -1};
     expect_waiting_flushes = -1;
+    expect_count_reads  = '{-1, -1, -1};
+    flush_tlast_gap     = -1;
     expect_pass_end_flushes = 0;
     expect_flush_end_clears = 0;
     fd = $fopen({case_dir, "/params.txt"}, "r");
@@ -215,6 +217,10 @@ module tb_plx;
         "start_flush_at":      expect_flush_races[0] = value;
         "start_flush_after":   expect_flush_races[1] = value;
         "flush_sweep_waiting": expect_waiting_flushes = value;
+        "count_read_before":   expect_count_reads[0] = value;
+        "count_read_at":       expect_count_reads[1] = value;
+        "count_read_after":    expect_count_reads[2] = value;
+        "flush_tlast_gap":     flush_tlast_gap = value;
         "flush_pass_end_min":  expect_pass_end_flushes = value;
         "flush_end_clear_min": expect_flush_end_clears = value;
         default:               ;
@@ -785,6 +791,76 @@ module tb_plx;
   end
 `endif
 
+  // ===========================================================================
+  // Counter reads and queue frees against their events
+  // ===========================================================================
+  // Both are placed from the ports alone. An input counter increments two
+  // cycles after the tlast beat of its record and CNT_REPORTED in the cycle
+  // of the m_axis_tlast beat, and a flush from idle closes its first plot two
+  // cycles after the access cycle of its FLUSH write.
+  localparam int COUNT_LAG = 2;
+
+  int          count_reads[3];
+  int          expect_count_reads[3];
+  int          flush_tlast_gap;
+  int          flush_tlast_races;
+  logic [COUNT_LAG+1:0] in_last_seen;
+  logic [2:0]  out_last_seen;
+  logic        read_setup;
+  logic        input_count_read;
+  logic        port_flush_write;
+
+  assign read_setup       = psel && !penable && !pwrite;
+  assign input_count_read = read_setup && (paddr == PLX_REG_CNT_RECORDS || paddr == PLX_REG_CNT_SWEEPS ||
+                                           paddr == PLX_REG_CNT_INPUT_ERR);
+  assign port_flush_write = psel && penable && pready && pwrite && !pslverr && paddr == PLX_REG_CTRL &&
+                            pwdata[PLX_CTRL_FLUSH];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_last_seen  <= '0;
+      out_last_seen <= '0;
+    end else begin
+      in_last_seen  <= {in_last_seen[COUNT_LAG:0], s_axis_tvalid && s_axis_tready && s_axis_tlast};
+      out_last_seen <= {out_last_seen[1:0], m_axis_tvalid && m_axis_tready && m_axis_tlast};
+      if (active) begin
+        for (int gap = 0; gap < 3; gap++) begin
+          if (input_count_read && in_last_seen[COUNT_LAG+gap-2]) begin
+            count_reads[gap]++;
+            $display("COUNT run cycle %0d: read of %03h at offset %0d from its increment", run_cycle - base_cycle,
+                     paddr, gap - 1);
+          end
+        end
+        if (read_setup && paddr == PLX_REG_CNT_REPORTED && m_axis_tvalid && m_axis_tready && m_axis_tlast) begin
+          count_reads[1]++;
+          $display("COUNT run cycle %0d: read of CNT_REPORTED in the cycle of its increment",
+                   run_cycle - base_cycle);
+        end
+        if (port_flush_write && flush_tlast_gap >= 0 &&
+            (flush_tlast_gap == 0 ? m_axis_tvalid && m_axis_tready && m_axis_tlast :
+                                    out_last_seen[flush_tlast_gap-1])) begin
+          flush_tlast_races++;
+          $display("COUNT run cycle %0d: FLUSH written at gap %0d after an m_axis_tlast beat",
+                   run_cycle - base_cycle, flush_tlast_gap);
+        end
+      end
+    end
+  end
+
+  task automatic check_count_races();
+    string names[3] = '{"before", "in", "after"};
+    $display("COUNT counter reads before/in/after an increment %0d %0d %0d, FLUSH writes at the tlast gap %0d",
+             count_reads[0], count_reads[1], count_reads[2], flush_tlast_races);
+    if (test_name != "case") return;
+    foreach (names[i])
+      if (expect_count_reads[i] >= 0 && count_reads[i] != expect_count_reads[i])
+        fail($sformatf("%0d counter reads %s the cycle of an increment, the case places %0d", count_reads[i],
+                       names[i], expect_count_reads[i]));
+    if (flush_tlast_gap >= 0 && flush_tlast_races != 1)
+      fail($sformatf("%0d FLUSH writes %0d cycles after an m_axis_tlast beat, the case places 1",
+                     flush_tlast_races, flush_tlast_gap));
+  endtask
+
   task automatic check_start_races();
     string names[3] = '{"before", "at", "after"};
     $display("START %0d sweep starts, configuration writes before/at/after a start %0d %0d %0d", start_count,
@@ -878,6 +954,7 @@ module tb_plx;
     if (tready_low != 0 && tready_may_fall == 0)
       fail($sformatf("s_axis_tready fell for %0d cycles with a beat offered", tready_low));
     check_start_races();
+    check_count_races();
   endtask
 
   function automatic plot_rec_t expected_plot(input int index);
