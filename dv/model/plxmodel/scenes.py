@@ -1280,6 +1280,7 @@ def plx_irq_clear_flush(seed=SEEDS["plx_irq_clear_flush"], writes=16):
     return PlxScene("plx_irq_clear_flush", seed, records, settings(GAP_AZ=3),
                     events=events, params={"flush_end_clear_min": 1})
 
+
 # -----------------------------------------------------------------------------
 # Counter reads and queue frees raced against their events
 # -----------------------------------------------------------------------------

@@ -230,8 +230,9 @@ module pk_plx_cov #(
       read_setup && (in_last_d2 && (paddr == PLX_REG_CNT_RECORDS || paddr == PLX_REG_CNT_SWEEPS ||
                                     paddr == PLX_REG_CNT_INPUT_ERR) ||
                      out_beat && m_axis_tlast && paddr == PLX_REG_CNT_REPORTED));
+  // A close that finds the queue full is dropped without a push, so both count.
   c_plx_close_at_free :
-  cover property (disable iff (!rst_sync_n) asc_cq_push && fin_cq_full && fin_id_free);
+  cover property (disable iff (!rst_sync_n) (asc_cq_push || asc_dropped) && fin_cq_full && fin_id_free);
 
   // ===========================================================================
   // Range cuts
