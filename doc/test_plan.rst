@@ -1022,7 +1022,7 @@ STATUS.SWEEP and STATUS.FLUSHING, and all of them pass now.
 -------------------------
 
 The rows of the concurrent request table of the Plot Extractor Interface
-Specification, Section 7, are covered in the cycle where the two requests
+Specification, Section 7.1, are covered in the cycle where the two requests
 meet. A case places a write against a sweep start from the start lag of
 Section 3.2 of that specification, and the testbench counts the
 configuration writes that fall one cycle before, in and one cycle after a
@@ -1120,8 +1120,8 @@ FLUSH_DONE clears, the trains one cycle apart, so that one clear meets the
 end of a flush. The last clears come after the flush, so the final
 IRQ_STATUS read does not show the race, and only the assertion does.
 
-The two remaining races are placed from the event cycles of Section 7.2 of
-the specification. The testbench checks their placement at the ports alone,
+The two remaining races are placed from the event cycles of the Plot
+Extractor Interface Specification, Section 7.2. The testbench checks their placement at the ports alone,
 so a race that slips by a cycle fails the case even where the values would
 not show it.
 
@@ -1146,7 +1146,7 @@ reads 1 and the plot closed by the final flush carries a lost count of 1.
 The close in cycle 4 takes the freed entry and is reported with FLUSHED. The
 testbench checks that the FLUSH write has its access cycle 0, 1 or 2 cycles
 after an ``m_axis_tlast`` beat. The cover point ``c_plx_close_at_free`` is
-bound for the close in cycle 3. It is left out of the table above while
+hit by a close, queued or dropped, in the cycle of the free. It is left out of the table above while
 ``plx_close_before_free`` and ``plx_close_at_free`` are known failures,
 because those run in ``make test-plx`` alone.
 
