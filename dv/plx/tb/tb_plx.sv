@@ -795,20 +795,19 @@ module tb_plx;
   // Counter reads and queue frees against their events
   // ===========================================================================
   // Both are placed from the ports alone. An input counter increments two
-  // cycles after the tlast beat of its record and CNT_REPORTED in the cycle
-  // of the m_axis_tlast beat, and a flush from idle closes its first plot two
-  // cycles after the access cycle of its FLUSH write.
+  // cycles after the tlast beat of its record, and CNT_REPORTED in the cycle
+  // of the m_axis_tlast beat.
   localparam int COUNT_LAG = 2;
 
-  int          count_reads[3];
-  int          expect_count_reads[3];
-  int          flush_tlast_gap;
-  int          flush_tlast_races;
-  logic [COUNT_LAG+1:0] in_last_seen;
-  logic [2:0]  out_last_seen;
-  logic        read_setup;
-  logic        input_count_read;
-  logic        port_flush_write;
+  int                 count_reads[3];
+  int                 expect_count_reads[3];
+  int                 flush_tlast_gap;
+  int                 flush_tlast_races;
+  logic [COUNT_LAG:0] in_last_seen;
+  logic [2:0]         out_last_seen;
+  logic               read_setup;
+  logic               input_count_read;
+  logic               port_flush_write;
 
   assign read_setup       = psel && !penable && !pwrite;
   assign input_count_read = read_setup && (paddr == PLX_REG_CNT_RECORDS || paddr == PLX_REG_CNT_SWEEPS ||
@@ -821,7 +820,7 @@ module tb_plx;
       in_last_seen  <= '0;
       out_last_seen <= '0;
     end else begin
-      in_last_seen  <= {in_last_seen[COUNT_LAG:0], s_axis_tvalid && s_axis_tready && s_axis_tlast};
+      in_last_seen  <= {in_last_seen[COUNT_LAG-1:0], s_axis_tvalid && s_axis_tready && s_axis_tlast};
       out_last_seen <= {out_last_seen[1:0], m_axis_tvalid && m_axis_tready && m_axis_tlast};
       if (active) begin
         for (int gap = 0; gap < 3; gap++) begin
