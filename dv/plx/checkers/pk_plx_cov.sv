@@ -189,6 +189,8 @@ module pk_plx_cov #(
   cover property (disable iff (!rst_sync_n) go_start && cfg_write);
   c_plx_start_enable_write :
   cover property (disable iff (!rst_sync_n) go_start && ctrl_write && pwdata[PLX_CTRL_ENABLE] != csr_enable);
+  c_plx_start_flush_write :
+  cover property (disable iff (!rst_sync_n) go_start && flush_write);
   c_plx_flush_pass_end :
   cover property (disable iff (!rst_sync_n) asc_pass_done && flush_write && hd_valid);
   c_plx_flush_end_write :
@@ -204,8 +206,33 @@ module pk_plx_cov #(
   c_plx_irq_clear_event :
   cover property (disable iff (!rst_sync_n)
       asc_flush_done && apb_write && paddr == PLX_REG_IRQ_STATUS && pwdata[PLX_IRQ_FLUSH_DONE]);
+  // An input counter increments two cycles after the tlast beat of its record
+  logic read_setup;
+  logic in_last;
+  logic in_last_d1;
+  logic in_last_d2;
+
+  assign read_setup = psel && !penable && !pwrite;
+  assign in_last    = in_beat && s_axis_tlast;
+
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      in_last_d1 <= 1'b0;
+      in_last_d2 <= 1'b0;
+    end else begin
+      in_last_d1 <= in_last;
+      in_last_d2 <= in_last_d1;
+    end
+  end
+
+  c_plx_count_read_increment :
+  cover property (disable iff (!rst_sync_n)
+      read_setup && (in_last_d2 && (paddr == PLX_REG_CNT_RECORDS || paddr == PLX_REG_CNT_SWEEPS ||
+                                    paddr == PLX_REG_CNT_INPUT_ERR) ||
+                     out_beat && m_axis_tlast && paddr == PLX_REG_CNT_REPORTED));
+  // A close that finds the queue full is dropped without a push, so both count.
   c_plx_close_at_free :
-  cover property (disable iff (!rst_sync_n) asc_cq_push && fin_cq_full && fin_id_free);
+  cover property (disable iff (!rst_sync_n) (asc_cq_push || asc_dropped) && fin_cq_full && fin_id_free);
 
   // ===========================================================================
   // Range cuts

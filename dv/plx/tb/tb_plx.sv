@@ -191,6 +191,10 @@ module tb_plx;
     watchdog        = 20000;
     expect_cfg_races    = '{-1, -1, -1};
     expect_enable_races = -1;
+    expect_flush_races  = '{-1, -1};
+    expect_waiting_flushes = -1;
+    expect_count_reads  = '{-1, -1, -1};
+    flush_tlast_gap     = -1;
     expect_pass_end_flushes = 0;
     expect_flush_end_clears = 0;
     fd = $fopen({case_dir, "/params.txt"}, "r");
@@ -210,6 +214,13 @@ module tb_plx;
         "start_cfg_at":        expect_cfg_races[1] = value;
         "start_cfg_after":     expect_cfg_races[2] = value;
         "start_enable_at":     expect_enable_races = value;
+        "start_flush_at":      expect_flush_races[0] = value;
+        "start_flush_after":   expect_flush_races[1] = value;
+        "flush_sweep_waiting": expect_waiting_flushes = value;
+        "count_read_before":   expect_count_reads[0] = value;
+        "count_read_at":       expect_count_reads[1] = value;
+        "count_read_after":    expect_count_reads[2] = value;
+        "flush_tlast_gap":     flush_tlast_gap = value;
         "flush_pass_end_min":  expect_pass_end_flushes = value;
         "flush_end_clear_min": expect_flush_end_clears = value;
         default:               ;
@@ -624,6 +635,10 @@ module tb_plx;
   int start_enable_races;
   int expect_cfg_races[3];
   int expect_enable_races;
+  int start_flush_races[2];
+  int expect_flush_races[2];
+  int waiting_flushes;
+  int expect_waiting_flushes;
   int pass_end_flushes;
   int expect_pass_end_flushes;
   int flush_end_clears;
@@ -745,6 +760,18 @@ module tb_plx;
           $display("START run cycle %0d: configuration write %03h in the cycle after", run_cycle - base_cycle - 1,
                    paddr);
         end
+        if (sweep_start && flush_write) begin
+          start_flush_races[0]++;
+          $display("START run cycle %0d: FLUSH write in the start cycle", run_cycle - base_cycle);
+        end
+        if (start_before && flush_write) begin
+          start_flush_races[1]++;
+          $display("START run cycle %0d: FLUSH write in the cycle after", run_cycle - base_cycle - 1);
+        end
+        if (flush_start && dut.u_in.u_seq.u_start_probe.waiting) begin
+          waiting_flushes++;
+          $display("START run cycle %0d: flush started with a sweep waiting", run_cycle - base_cycle);
+        end
         if (pass_end && flush_write && dut.u_in.u_seq.u_start_probe.waiting) begin
           pass_end_flushes++;
           $display("START run cycle %0d: FLUSH written as a pass ended with a sweep waiting",
@@ -764,17 +791,95 @@ module tb_plx;
   end
 `endif
 
+  // ===========================================================================
+  // Counter reads and queue frees against their events
+  // ===========================================================================
+  // Both are placed from the ports alone. An input counter increments two
+  // cycles after the tlast beat of its record, and CNT_REPORTED in the cycle
+  // of the m_axis_tlast beat.
+  localparam int COUNT_LAG = 2;
+
+  int                 count_reads[3];
+  int                 expect_count_reads[3];
+  int                 flush_tlast_gap;
+  int                 flush_tlast_races;
+  logic [COUNT_LAG:0] in_last_seen;
+  logic [2:0]         out_last_seen;
+  logic               read_setup;
+  logic               input_count_read;
+  logic               port_flush_write;
+
+  assign read_setup       = psel && !penable && !pwrite;
+  assign input_count_read = read_setup && (paddr == PLX_REG_CNT_RECORDS || paddr == PLX_REG_CNT_SWEEPS ||
+                                           paddr == PLX_REG_CNT_INPUT_ERR);
+  assign port_flush_write = psel && penable && pready && pwrite && !pslverr && paddr == PLX_REG_CTRL &&
+                            pwdata[PLX_CTRL_FLUSH];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_last_seen  <= '0;
+      out_last_seen <= '0;
+    end else begin
+      in_last_seen  <= {in_last_seen[COUNT_LAG-1:0], s_axis_tvalid && s_axis_tready && s_axis_tlast};
+      out_last_seen <= {out_last_seen[1:0], m_axis_tvalid && m_axis_tready && m_axis_tlast};
+      if (active) begin
+        for (int gap = 0; gap < 3; gap++) begin
+          if (input_count_read && in_last_seen[COUNT_LAG+gap-2]) begin
+            count_reads[gap]++;
+            $display("COUNT run cycle %0d: read of %03h at offset %0d from its increment", run_cycle - base_cycle,
+                     paddr, gap - 1);
+          end
+        end
+        if (read_setup && paddr == PLX_REG_CNT_REPORTED && m_axis_tvalid && m_axis_tready && m_axis_tlast) begin
+          count_reads[1]++;
+          $display("COUNT run cycle %0d: read of CNT_REPORTED in the cycle of its increment",
+                   run_cycle - base_cycle);
+        end
+        if (port_flush_write && flush_tlast_gap >= 0 &&
+            (flush_tlast_gap == 0 ? m_axis_tvalid && m_axis_tready && m_axis_tlast :
+                                    out_last_seen[flush_tlast_gap-1])) begin
+          flush_tlast_races++;
+          $display("COUNT run cycle %0d: FLUSH written at gap %0d after an m_axis_tlast beat",
+                   run_cycle - base_cycle, flush_tlast_gap);
+        end
+      end
+    end
+  end
+
+  task automatic check_count_races();
+    string names[3] = '{"before", "in", "after"};
+    $display("COUNT counter reads before/in/after an increment %0d %0d %0d, FLUSH writes at the tlast gap %0d",
+             count_reads[0], count_reads[1], count_reads[2], flush_tlast_races);
+    if (test_name != "case") return;
+    foreach (names[i])
+      if (expect_count_reads[i] >= 0 && count_reads[i] != expect_count_reads[i])
+        fail($sformatf("%0d counter reads %s the cycle of an increment, the case places %0d", count_reads[i],
+                       names[i], expect_count_reads[i]));
+    if (flush_tlast_gap >= 0 && flush_tlast_races != 1)
+      fail($sformatf("%0d FLUSH writes %0d cycles after an m_axis_tlast beat, the case places 1",
+                     flush_tlast_races, flush_tlast_gap));
+  endtask
+
   task automatic check_start_races();
     string names[3] = '{"before", "at", "after"};
     $display("START %0d sweep starts, configuration writes before/at/after a start %0d %0d %0d", start_count,
              start_cfg_races[0], start_cfg_races[1], start_cfg_races[2]);
     $display("START ENABLE writes at a start %0d, FLUSH writes at a pass end %0d, FLUSH_DONE clears at a flush end %0d",
              start_enable_races, pass_end_flushes, flush_end_clears);
+    $display("START FLUSH writes at/after a start %0d %0d, flushes started with a sweep waiting %0d",
+             start_flush_races[0], start_flush_races[1], waiting_flushes);
     if (test_name != "case") return;
     foreach (names[i])
       if (expect_cfg_races[i] >= 0 && start_cfg_races[i] != expect_cfg_races[i])
         fail($sformatf("%0d configuration writes %s a sweep start, the case places %0d", start_cfg_races[i],
                        names[i], expect_cfg_races[i]));
+    foreach (expect_flush_races[i])
+      if (expect_flush_races[i] >= 0 && start_flush_races[i] != expect_flush_races[i])
+        fail($sformatf("%0d FLUSH writes %s a sweep start, the case places %0d", start_flush_races[i],
+                       names[i+1], expect_flush_races[i]));
+    if (expect_waiting_flushes >= 0 && waiting_flushes != expect_waiting_flushes)
+      fail($sformatf("%0d flushes started with a sweep waiting, the case places %0d", waiting_flushes,
+                     expect_waiting_flushes));
     if (expect_enable_races >= 0 && start_enable_races != expect_enable_races)
       fail($sformatf("%0d ENABLE writes in a sweep start cycle, the case places %0d", start_enable_races,
                      expect_enable_races));
@@ -848,6 +953,7 @@ module tb_plx;
     if (tready_low != 0 && tready_may_fall == 0)
       fail($sformatf("s_axis_tready fell for %0d cycles with a beat offered", tready_low));
     check_start_races();
+    check_count_races();
   endtask
 
   function automatic plot_rec_t expected_plot(input int index);
