@@ -1224,6 +1224,8 @@ c_plx_irq_clear_event          plx_irq_clear_flush     FLUSH_DONE cleared as a
                                                        flush ends
 c_plx_count_read_increment     plx_count_read          Counter read in the cycle
                                                        of its increment
+c_plx_close_at_free            plx_close_at_free       Close in the cycle a full
+                                                       close queue frees its head
 =============================  ======================  ===========================
 
 The case that drives each row of the concurrent request table is given in
@@ -1303,9 +1305,7 @@ reads 1 and the plot closed by the final flush carries a lost count of 1.
 The close in cycle 4 takes the freed entry and is reported with FLUSHED. The
 testbench checks that the FLUSH write has its access cycle 0, 1 or 2 cycles
 after an ``m_axis_tlast`` beat. The cover point ``c_plx_close_at_free`` is
-hit by a close, queued or dropped, in the cycle of the free. It is left out of the table above while
-``plx_close_before_free`` and ``plx_close_at_free`` are known failures,
-because those run in ``make test-plx`` alone.
+hit by a close, queued or dropped, in the cycle of the free.
 
 9.8 Report path, capacity and input timing
 ------------------------------------------

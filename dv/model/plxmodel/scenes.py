@@ -1379,6 +1379,6 @@ def plx_close_after_free(seed=SEEDS["plx_close_after_free"]):
 
 # Named cases that fail on the RTL run in test-plx alone until they pass,
 # because coverage-plx fails on any failing run.
-FAILING = ("plx_close_before_free", "plx_close_at_free")
+FAILING = ()
 
 SCENES = {name: globals()[name] for name in SEEDS}
