@@ -107,7 +107,7 @@ elab:
 # -----------------------------------------------------------------------------
 PLX_UNIT_TESTS := test-plx-in test-plx-run test-plx-asc test-plx-fin test-plx-csr
 
-test: test-model test-log2 test-rank test-cen test-top timing test-plx-units test-plx test-cmap-top test-cmap
+test: test-model test-log2 test-rank test-cen test-top timing test-plx-units test-plx test-cmap-units test-cmap-top test-cmap
 	@echo "test: all test targets passed"
 
 test-model:

@@ -1,25 +1,30 @@
 # Papakura-CFAR
 
-Papakura-CFAR holds two blocks for one receiver channel of a coastal and
+Papakura-CFAR holds three blocks for one receiver channel of a coastal and
 marine surveillance radar. The detector `pk_cfar` is an automatic-censoring
 CFAR detector. It integrates up to 16 sweeps of pulse-compressed I/Q
 noncoherently, converts every range cell to a log2 level, and gives one
 decision per range cell at a fixed latency, with detection and summary
 reports on an AXI4-Stream port. The plot extractor `pk_plx` takes those
 reports and forms range-azimuth plots with split and merge, one record per
-target. Both are Verilog-2005 for one 80 MHz clock on IHP SG13G2, and each
-has its own top, file list, specification and tests.
+target. The clutter map `pk_cmap` keeps a scan-to-scan clutter level for
+every range-azimuth map cell in external memory and returns a second
+threshold to the detector for every cell. All three are Verilog-2005 for one
+80 MHz clock on IHP SG13G2, and each has its own top, file list,
+specification and tests.
 
-The detector is at release 1.0. The plot extractor is complete in function
-and tested, with the closure items it misses given in its known issues.
+The detector is at release 1.1, which adds the clutter map link, and the
+plot extractor at release 1.0. The clutter map is complete in function and
+tested, with the closure items it misses given in its known issues.
 
-## Detector (pk_cfar), release 1.0
+## Detector (pk_cfar), release 1.1
 
 ```
  s_axis (I/Q, header) --> pk_ing --[bank 0 | bank 1]--> pk_win --> pk_rank --> pk_cen --> pk_thr --> pk_rpt --> m_axis (reports)
  trig, timebase ------------^                              |          |  \                   ^         \-> dec_* (decisions)
                                                            |          |   \-----> pk_exc ----/
  APB4 <--> pk_csr (configuration, tables, status, counters) ----- to every unit ---------------------------------> irq
+                                          pk_win_tap --> tap_* (to pk_cmap)     map_valid, map_threshold (from pk_cmap) --> pk_thr
 ```
 
 ### Features
@@ -37,6 +42,10 @@ and tested, with the closure items it misses given in its known issues.
   overflow is counted and flagged per sweep.
 - APB4 registers with a shadow set that takes effect at a group boundary,
   counters, a depth histogram with a hold bit, and an interrupt.
+- A cell tap and a map-threshold return for the clutter map. DET_CFG.CMAP_MODE
+  uses the CFAR threshold alone, the greater of the CFAR and map thresholds,
+  or the map threshold alone, and the detection record marks a threshold
+  taken from the map. A detector without a map ties the return low.
 
 ### Timing
 
@@ -54,11 +63,18 @@ for a few configurations.
 | 8 to 48 | 0 to 4 | 1,024 | 53 | 8,269 |
 | 8 to 48 | 0 to 4 | 4,096 | 53 | 32,845 |
 
+D is the same in every CMAP_MODE, with or without a clutter map attached.
+Cell r reaches the tap 42 + 8r cycles after the sweep's hand-over, which is
+43 cycles before its decision, and its map return is sampled exactly 6
+cycles after the tap beat.
+
 ### Measured results
 
-Release 1.0 of `pk_cfar` was measured on the released RTL with the figures
-below. Each names the make target that measured it, and each target is the
-requirements' figure.
+The figures below were measured on the RTL of release 1.1 unless the row
+says release 1.0. Each names the make target that measured it, and each
+target is the requirements' figure. The statistical acceptance was run on
+release 1.0 and not again, because release 1.1 leaves the CFAR threshold
+path unchanged and the existing suite passes unchanged with CMAP_MODE at 0.
 
 | Item | Target | Result | Make target |
 |---|---|---|---|
@@ -66,17 +82,18 @@ requirements' figure.
 | Completing beat to first decision, every timed case | constant | 90 cycles | `make timing` |
 | Decision spacing | 8 cycles | 8 cycles | `make timing` |
 | Log2 converter error against double precision | 0.002 log2 units | 0.00055 | `make test-log2` |
-| Pfa, 32 censoring points, full row | 0.7e-3 to 1.4e-3 | 0.857e-3 to 1.126e-3 | `make stats` |
-| False censoring, 32 censoring points, full row | 0.6e-2 to 1.6e-2 | 0.791e-2 to 1.153e-2 | `make stats` |
-| OS in Gaussian noise against the closed form | within 3 standard errors | +0.49 and -1.21 | `make stats` |
-| Line and branch coverage of the RTL, 32 runs | 90% | 99.9% and 99.8% | `make coverage` |
-| Test-plan cover points | all hit | 90 of 90 | `make coverage` |
-| Detector rows of the mutant table, 40 deliberate test bugs | all killed, at most 2 waived in the whole table | 35 killed, 5 proved equivalent, 0 waived | `make mutants`, `make mutants-equiv` |
-| Formal proofs and covers at N = 8 | all decided | all pass, every proof unbounded | `make formal` |
-| Synthesis, slow corner, 12.5 ns | no negative slack | +0.096 ns, 159,288 cells | `make synth` |
-| Layout of each unit with the kit's Liberty files, slow and fast corners | routed, no DRC, no negative slack | all eight units met, least setup slack +0.600 ns (pk_exc, slow), least hold slack +0.139 ns (pk_ing, fast) | `make pnr` |
-| Each routed unit against its RTL, no unknown value in its reference | all eight equal | all eight proved | `make pnr` |
-| Synthesized netlist on `smoke_ca` from X | passes | passes | `make gate` |
+| Pfa, 32 censoring points, full row, release 1.0 | 0.7e-3 to 1.4e-3 | 0.857e-3 to 1.126e-3 | `make stats` |
+| False censoring, 32 censoring points, full row, release 1.0 | 0.6e-2 to 1.6e-2 | 0.791e-2 to 1.153e-2 | `make stats` |
+| OS in Gaussian noise against the closed form, release 1.0 | within 3 standard errors | +0.49 and -1.21 | `make stats` |
+| Top-level runs with the map return from a testbench responder, every CMAP_MODE | all pass | 66 of 66 runs | `make test-top` |
+| Line and branch coverage of the RTL, 33 runs | 90% | 99.9% and 99.8% | `make coverage` |
+| Test-plan cover points | all hit | 96 of 96 | `make coverage` |
+| Detector rows of the mutant table, 40 deliberate test bugs | all killed, at most 2 waived in the whole table | 35 killed, 5 proved equivalent, 0 waived (the six rows on changed files run again on release 1.1) | `make mutants`, `make mutants-equiv` |
+| Formal proofs and covers at N = 8 | all decided | all pass, every proof unbounded, the map mode and return free in the pipeline proof | `make formal` |
+| Synthesis, slow corner, 12.5 ns | no negative slack | +0.191 ns, 160,613 cells | `make synth` |
+| Layout of each unit with the kit's Liberty files, slow and fast corners | routed, no DRC, no negative slack | all nine units met (pk_win, pk_win_tap, pk_thr, pk_rpt and pk_csr laid out again on release 1.1), least setup slack +0.600 ns (pk_exc, slow), least hold slack +0.139 ns (pk_ing, fast) | `make pnr` |
+| Each routed unit against its RTL, no unknown value in its reference | all nine equal | all nine proved | `make pnr` |
+| Synthesized netlist on `smoke_ca` from X, tap outputs known after reset | passes | passes | `make gate` |
 
 The formal proofs run at N = 8. The sorter, the sequencer schedule and the
 slot-to-decision pipeline are proved for every sweep by induction on a
@@ -106,9 +123,9 @@ that does not pass, each with its reason.
 | The statistical acceptance accepts on the full row only | The edge rows get too few cells per point (5,712 and 8,160) to accept on, and their figures are reported by `make stats` without a pass band. |
 | A fault that stops simulated time ends only at the mutant run's wall-clock limit | Every unit testbench fails at a cycle limit taken from its stimulus, or at a limit on each wait, and a loop within one time step never reaches that check. No row of the table does so today. |
 | Mutant rows M30, M32 and M40 are proved equivalent at reduced sizes | The sorter miters run at DEPTH = 4 and the report miter with queues of 2 entries. That pk_rank never uses the level of an invalid sorter slot (M30) and that the register decode never reads the histogram bins above N_max (M40) is argued from the RTL, outside the miters. |
-| Statistics, synthesis, layout, the gate-level run and the edge measurement are outside `make check` | Their run time. They were run on the released RTL as listed above. |
+| Statistics, synthesis, layout, the gate-level run and the edge measurement are outside `make check` | Their run time. Synthesis, layout and the gate-level run were run on release 1.1, the statistics and the edge measurement on release 1.0, as listed above. |
 
-## Plot extractor (pk_plx)
+## Plot extractor (pk_plx), release 1.0
 
 ```
  pk_cfar m_axis --> s_axis --> pk_plx_in --> pk_plx_run --> pk_plx_asc --> pk_plx_fin --> m_axis (plot records)
@@ -138,52 +155,134 @@ that does not pass, each with its reason.
 
 ### Measured results
 
-The figures below were measured on the plot extractor's RTL at
-PLOT_MAX = 256 unless stated. Each names the make target that measured it.
+The figures below were measured on the release RTL at PLOT_MAX = 256 unless
+stated. Each names the make target that measured it.
 
 | Item | Target | Result | Make target |
 |---|---|---|---|
-| Plot records of every case, bit for bit against the model, both simulators | all pass | 194 of 194 runs | `make test-plx` |
+| Plot records of every case, bit for bit against the model, both simulators | all pass | 204 of 204 runs | `make test-plx` |
 | Unit tests of the input, run, association, report and register units | all pass | all pass | `make test-plx-units` |
-| Random scenes, 40 further seeds of each of the six themes, Verilator | all pass | 240 of 240 runs | `make plx-soak PLX_SOAK_SEEDS=40 PLX_SIMS=verilator` |
-| Chained scenes behind `pk_cfar` with random sink backpressure, ten scenes and one run with the link held | all pass | all pass, the held run with 17 OVERFLOW and 4 MERGED summaries, 285 records dropped and 13 INCOMPLETE plots | `make test-plx` |
-| Input hold behind the detector, 256 plots flushed between sweeps of 4,096 cells, against the hold the input FIFO is sized for | at most 3 PLOT_MAX + 32 = 800 cycles | 277 cycles | `make perf-plx` |
-| Input FIFO peak and `s_axis_tready` low cycles with the detector as the source | tready never falls | 15 of 128 entries, 0 cycles | `make perf-plx` |
-| Worst pass at L = 64 against the sweep time | within 589 cycles | 516 cycles | `make perf-plx` |
-| Flush of 256 open plots | at most PLOT_MAX = 256 cycles | 261 cycles (missed, see known issues) | `make perf-plx` |
-| Line and branch coverage of rtl/plx/ | 90% | 99.9% and 97.6% | `make coverage-plx` |
-| Test-plan cover points of the plot extractor | all hit | 53 of 53 | `make coverage-plx` |
-| Ids never lost or duplicated | proved | id pool unbounded at PLOT_MAX = 4, whole association bounded at depth 32 (PLOT_MAX = 4) and 23 (PLOT_MAX = 8), id budget with the report side bounded at depth 36 (PLOT_MAX = 2) | `make formal-plx` |
-| Lists sorted and disjoint | proved | list reader unbounded at PLOT_MAX = 8, whole association bounded at depth 31 (PLOT_MAX = 4) and 22 (PLOT_MAX = 8) | `make formal-plx` |
+| Random scenes, 40 further seeds of each of the six themes, Verilator | all pass | [SOAK] | `make plx-soak PLX_SOAK_SEEDS=40 PLX_SIMS=verilator` |
+| Chained scenes behind `pk_cfar` with random sink backpressure, ten scenes and one run with the link held | all pass | all pass | `make test-plx` |
+| Flush of PLOT_MAX open plots | at most PLOT_MAX cycles | 128 cycles at PLOT_MAX = 128, 256 at 256 | `make perf-plx` |
+| Walk of PLOT_MAX open plots, each with a live boundary above it | one cycle per plot | 142 cycles for 128 plots, 270 for 256, with the pass pipeline | `make perf-plx` |
+| Input hold behind the detector against the hold the input FIFO is sized for, 2 PLOT_MAX + 32 | at most 288 cycles (PLOT_MAX = 128), 544 (256) | 272 and 528 cycles | `make perf-plx` |
+| Input FIFO peak and `s_axis_tready` low cycles | tready never falls | 3 of 64 entries (128), 15 of 128 (256), 0 cycles | `make perf-plx` |
+| Worst pass at L = 64 against the sweep time | within 589 cycles | 516 cycles, 529 with the flush after it | `make perf-plx` |
+| Line and branch coverage of rtl/plx/ | 90% | 99.9% and 97.7% | `make coverage-plx` |
+| Test-plan cover points of the plot extractor | all hit | [PLXCOV] | `make coverage-plx` |
+| Association sequencing, close port and id pool | proved | unbounded by PDR at PLOT_MAX = 4 and 8, with the data comparisons of the pass left free | `make formal-plx` |
+| Ids never lost or duplicated, lists sorted and disjoint | proved | id pool unbounded at PLOT_MAX = 4, list reader unbounded at PLOT_MAX = 8; the whole association bounded at depth 32 and 31 (PLOT_MAX = 4), 23 and 22 (PLOT_MAX = 8), and at depth 48 (PLOT_MAX = 2) on a three-pass plan that reaches the first drop at a full close queue (step 42) and a merge that frees room (steps 44 and 47) | `make formal-plx` |
 | Every accepted detection in exactly one plot or one counted drop | proved | input records and FIFO, run unit and report unit unbounded, sweep membership and the association's share bounded at depth 20 | `make formal-plx` |
-| Mutant rows of the plot extractor, 30 deliberate test bugs (M46 to M79, four retired for not building) | all killed, at most 2 waived in the whole table | 29 killed, 1 proved equivalent, 0 waived | `make mutants`, `make mutants-equiv` |
-| Synthesis, slow corner, 12.5 ns | no negative slack | +0.352 ns, 71,246 cells with 15 SRAM macros | `make synth-plx` |
+| Mutant rows of the plot extractor, 30 deliberate test bugs (M46 to M79 and M113, five retired) | all killed, at most 2 waived in the whole table | 29 killed, 1 proved equivalent, 0 waived | `make mutants`, `make mutants-equiv` |
+| Synthesis, slow corner, 12.5 ns | no negative slack | +0.337 ns, 71,140 cells with 15 SRAM macros | `make synth-plx` |
+| Layout of each unit with the kit's Liberty files, slow and fast corners, every port with a minimum and a maximum delay | routed, no DRC, no negative slack | all five units met, table below | `make pnr-plx` |
+| Each routed unit against its RTL, no unknown value in its reference | all five equal | all five proved | `make pnr-plx` |
 | Synthesized netlist on `plx_record` from X, control outputs known after reset | passes | passes, 285 beats and 8 plots | `make gate-plx` |
 | Synthesized netlist equal to its RTL, no unknown value in the reference | equal, none | equal, none | `make eq-plx` |
+
+The plot extractor synthesizes to about 71,000 cells, so it is laid out unit
+by unit from syn/config.mk and syn/pk_plx.sdc, each unit at PLOT_MAX = 256.
+`pk_plx_asc` routes whole, so it is not split further, although its
+52,000 cells pass the 40,000 of one layout. Most of its logic is the two
+block queues of 256 x 13 bits, which fall under the RAM wrapper's macro
+limit and are built from flops. The table below gives each unit's figures
+from `make pnr-plx`, with slack in ns.
+
+| Unit | Cells (synthesis, routed) | Macros | Die (um) | Setup slow, fast | Hold slow, fast | DRC |
+|---|---|---|---|---|---|---|
+| pk_plx_in | 4,760, 8,114 | 3 | 1400 x 700 | +5.108, +5.873 | +0.284, +0.148 | 0 |
+| pk_plx_run | 3,909, 5,199 | 0 | 401 x 401 | +1.488, +4.747 | +0.501, +0.197 | 0 |
+| pk_plx_asc | 51,970, 75,440 | 11 | 2700 x 1900 | +0.681, +4.287 | +0.167, +0.099 | 0 |
+| pk_plx_fin | 8,274, 11,410 | 1 | 800 x 800 | +1.252, +5.679 | +0.252, +0.183 | 0 |
+| pk_plx_csr | 1,505, 2,239 | 0 | 280 x 280 | +2.076, +4.958 | +0.504, +0.202 | 0 |
 
 The formal checks run at PLOT_MAX = 2 to 8. The id pool, the list reader and
 the input, run and report units are proved for every depth by induction,
 each under assumptions on its ports that the proof of its neighbour asserts.
-The association as a whole is checked from reset only, because induction
-over its pass pipeline needs invariants on the legal contents of every stage
-that have not been found. doc/test_plan.rst gives every proof with its size,
-reductions and time. `make mutants-equiv` proves the six equivalent rows of
-the whole table in about 4.5 minutes, the longest being the association
-miter of M61 at 170 s.
+The association's sequencing and pool properties are proved for every depth
+on a reduced unit whose data comparisons are free values, which has every
+behaviour of the unit and more. Its ownership and order properties are
+checked from reset only. doc/test_plan.rst gives every proof with its size,
+reductions and time.
 
 ### Known issues
 
 | Issue | Reason |
 |---|---|
-| The association's ids and lists checks are bounded (depth 32 and 31 at PLOT_MAX = 4, 23 and 22 at PLOT_MAX = 8) and reach neither depth 40 nor the first drop at a full close queue (cycle 39) | Induction of the whole unit fails on `a_bank_counts` and `a_pipe_empty`, because the legal contents of the pass pipeline stages and the place of every open id within a pass are not constrained. Two attempts did not close it. The deeper runs at PLOT_MAX = 4 cut the store entry carried between two stages to a free value and draw runs from the first and last 8 cells only. |
-| The cell conservation chain is open at the association | Its share is bounded at depth 20 and assumes runs of at most 3 cells that rise and stay inside live boundaries, which the run unit's proof does not establish. The lost count that the report proof assumes and the order of pass and flush ends that the input proof assumes are not proved of `pk_plx_asc`. The input FIFO's fixed depth of 32 records at PLOT_MAX = 8 keeps the sweep membership check at depth 20. |
-| A flush of 256 open plots takes 261 cycles against the PLOT_MAX of the interface specification (Section 6.3) | The walk takes one cycle per plot, and 5 cycles more go to reading the first list entry through the single-port RAM and to reporting the end once the boundary queue is reloaded. Removing them needs the list head prefetched and the flush sequencer reworked. The input FIFO is sized with this margin (`make perf-plx`). |
-| The plot extractor is not laid out | It synthesizes to 71,246 cells, and `pk_plx_asc` alone to about 52,000, over the 40,000 cells of one layout, so it needs to be laid out in pieces smaller than its units. Its equivalence check and gate-level run therefore take the synthesized netlist. |
-| A pass and the flush after it can last longer than the detector's sweep at L = 4,096 | A pass lasts as long as the detector takes to send the sweep's records, so a flush after it delays the next sweep by up to 182 cycles. The backlog is 15 FIFO entries and drains within the next pass (`make perf-plx`). |
-| The walk of an open plot with a live boundary above it takes two cycles | The boundary ends the plot's component, and the finish stages close one component per cycle. The input FIFO is sized for a hold of 3 PLOT_MAX + 32 cycles instead of 2 PLOT_MAX + 32, which doubles it at PLOT_MAX = 128 only. |
-| No case drives a counter read against its increment, a close against the report path freeing a close queue entry, or a FLUSH write at a sweep start from idle | The specification does not give the cycle of the increment or of the free relative to the ports, so the model cannot place those accesses. The cover point for the close is bound and not reached. The FLUSH write at a start could be placed from the start lag, and no case does so yet. |
+| The association's ids and lists checks are bounded (depth 32 and 31 at PLOT_MAX = 4, 23 and 22 at PLOT_MAX = 8, 48 at PLOT_MAX = 2 on a three-pass plan) | Three attempts did not close them. Induction fails because the place of every open id within a pass is not written as an invariant, and PDR on the reduced unit proved no ownership, count or budget property in 5 minutes. The depth-48 check follows one fixed order of item kinds over three passes, so it covers a narrow slice of the inputs. |
+| The cell conservation chain is open at the association | Its share is bounded at depth 20 and assumes runs of at most 3 cells that rise and stay inside live boundaries, which the run unit's proof does not establish. The lost count that the report proof assumes and the order of pass and flush ends that the input proof assumes are not proved of `pk_plx_asc`. |
+| `pk_plx_asc` is laid out whole at 52,000 cells | It routes with positive slack at both corners, so it was not split into pieces that would leave most of it out of any layout. Mapping its block queues to macros would bring it under 40,000 cells. The kit's own DRC and LVS decks were not run on the unit layouts. |
+| A pass and the flush after it can last longer than the detector's sweep at L = 4,096 | A pass lasts as long as the detector takes to send the sweep's records, so a flush after it delays the next sweep by up to 177 cycles. The backlog drains within the next pass (`make perf-plx`). |
+| The input hold margin is 16 cycles at both sizes (528 of 544, 272 of 288) | The walk case with a live boundary above every plot is the worst measured. The FIFO depth is the specification's. |
+| CNT_REPORTED is raced only in its increment cycle and 3 cycles later, and CNT_DROPPED, CNT_REJECTED and CNT_PLOT_FULL reads are not raced | The cases place reads against CNT_RECORDS, CNT_INPUT_ERR and CNT_SWEEPS on both sides of the increment. The CNT_PLOT_FULL cycle in the interface specification was read from a probe run, not a committed case. |
 | Chained runs with the link held are not part of `make coverage-plx` | The coverage run takes the chained cases with the link free. A summary merged at the very end of a scan, which leaves the last sweep to the 65,536-cycle stall rule, is not reached by the chain. |
 | Two plots within GAP_R of each other merge one sweep late when only a run that starts after the upper plot bridges them | The association forms components in stream order, as the interface specification states. It happens only after GAP_R is raised or a boundary is discarded. |
+
+## Clutter map (pk_cmap)
+
+```
+ pk_cfar tap_* --> pk_cmap_cell --> map_valid, map_threshold (to pk_cfar, 6 cycles after each tap beat)
+                     |     ^   \--> [accumulator 0 | accumulator 1] --> pk_cmap_upd (with pk_cmap_div)
+                     v     |                                                  |
+                  pk_cmap_vis, pk_cmap_slot, pk_cmap_cnt  [row buffer 0 | 1 | 2] <--> pk_cmap_axi --> m_axi_* (map memory)
+ APB4 <--> pk_cmap_csr (configuration, status, counters) --- to every unit ----------------------------------> irq
+```
+
+### Features
+
+- A map of up to 1,024 azimuth bins by up to 1,024 map cells of 2^RS range
+  cells each, as 16-bit Q6.10 levels in external memory behind an AXI4
+  master, with only the rows in use on chip.
+- Each group adds, per map cell, the largest level among its range cells,
+  so that a buoy in one range cell raises its whole map cell. A visit's
+  mean updates the map with a growing memory, gain 2^-k with
+  k = min(K, floor(log2(c + 1))) after c visits.
+- A map threshold min(m + OFFSET, 0xFFFF) from the row as it stood when the
+  visit began, returned for every cell at a fixed latency of 6 cycles, valid
+  for a whole group or for none, and used only once the bin has learned.
+- Three rotating row buffers with a prefetch along the last signed bin step,
+  pending rows that are never read while their update or write is open, and
+  row reads only after every write of the row has its response.
+- An AXI4 master with one ID, INCR bursts of up to 16 beats that never cross
+  4 KiB, up to 4 bursts outstanding each way, and read and write errors that
+  leave the visit unmapped or the row invalid, counted and raising the
+  interrupt. The block never stalls the detector.
+- APB4 registers with range checks, CLEAR and ENABLE, counters and an
+  interrupt.
+
+### Measured results
+
+The figures below were measured on the clutter map's final RTL. Each names
+the make target that measured it.
+
+| Item | Target | Result | Make target |
+|---|---|---|---|
+| Chained cases `pk_cfar` to `pk_cmap` to the memory model, every map return, decision, record, counter and memory word against the model | all pass | [CMAPTEST] | `make test-cmap` |
+| Unit tests of the AXI engine, the row update and the register unit | all pass | all pass, both simulators | `make test-cmap-units` |
+| Every group of a steady rotation mapped once learned, memory latency 1,000 cycles with random ready, bin steps of one and two | all mapped | 32 of 32 at L = 64 every 2,000 cycles, 16 of 16 at L = 4,096 every 40,000 cycles, at both steps | `make perf-cmap` |
+| Back-to-back groups at L = 64 against the same memory | reported | 25 of 32 unmapped at a step of one, 27 of 32 at two | `make perf-cmap` |
+| Map-only false alarms in the model after convergence, RS = 0, against the closed form | within 3 standard errors | 0.02563 against 0.02569 (K = 3), 0.01930 against 0.01918 (K = 0), 0.02362 against 0.02394 (K = 7), each within one standard error | `make stats-cmap` |
+| AXI rules of the master, valid held, burst form, WLAST, outstanding bounds | proved | unbounded by induction at full size | `make formal-cmap` |
+| Return exactly 6 cycles after every tap beat, valid for a whole group | proved | unbounded by induction | `make formal-cmap` |
+| No row read while a write of it is unanswered, buffer and accumulator ownership | proved | bounded at depth 24 on the whole block | `make formal-cmap` |
+| Line and branch coverage of rtl/cmap/ | 90% | [CMAPCOV] | `make coverage-cmap` |
+| Mutant rows of the clutter map, 30 deliberate test bugs (M80 to M112, three retired) | all killed, at most 2 waived in the whole table | [CMAPMUT] | `make mutants` |
+| Synthesis, slow corner, 12.5 ns | no negative slack | +0.338 ns, 22,245 cells with 9 SRAM macros | `make synth-cmap` |
+| Layout of the whole block with the kit's Liberty files, slow and fast corners, every port with a minimum and a maximum delay | routed, no DRC, no negative slack | 32,199 cells on 2000 x 1800 um, setup +1.783 and +4.510 ns, hold +0.583 and +0.082 ns, no DRC, every net routed | `make pnr-cmap` |
+| Routed netlist against its RTL, no unknown value in its reference | equal, none | equal, none | `make pnr-cmap` |
+| Synthesized netlist on `cmap_land_point` from X beside the RTL, control outputs known after reset | passes | passes, 96 groups mapped | `make gate-cmap` |
+
+### Known issues
+
+| Issue | Reason |
+|---|---|
+| At CLEAR or a geometry change, an ended visit that is still waiting for its row is dropped, where the interface specification (Section 5.3) and the model update it | Found by reading the design against the specification. No case reaches it, because the CLEAR and geometry cases run on a fast memory. A row after CLEAR holds nothing valid, so the drop loses no map data, but the specification and the design must be brought to one rule. |
+| The whole-block proof is bounded at depth 24 and reaches neither a row read after a row write nor a valid return | Beyond that depth, read-after-write order and ownership rest on the bound checkers in simulation, which run in every chained case. |
+| Row reads and row writes go one row at a time | With a slow memory, updates queue, accumulators stay held and groups go unaccumulated. Each is counted (CNT_ACC_HELD), and the rate target is met at the radar's repetition intervals. |
+| The count table and each accumulator sit in 1024 x 64 macros | The RAM wrapper tiles in 64-bit columns, so most of those bits are unused. |
+| Which count a visit takes can differ by a cycle from the model when a write error response and the visit's start land within a couple of cycles of each other | No case places the two that close. |
+| Resets in mid-burst are placed on a few memory seeds | The case items reset after a chosen W beat or AW handshake. A seeded sweep of slow-memory resets has not been run. |
 
 ## Documents
 
@@ -195,50 +294,57 @@ miter of M61 at 170 s.
 | doc/constants.rst | Detection and censoring constants, statistical acceptance |
 | doc/plx_interface.rst | Plot extractor ports, records, plot formation, registers, reset |
 | doc/plx_design.rst | Plot extractor microarchitecture and unit interfaces |
-| doc/test_plan.rst | Features, cover points and the cases that reach them, formal proofs, for both blocks |
-| doc/design_review.rst | Review findings of both blocks and the tests that cover them |
-| sw/pk_cfar_regs.h, sw/pk_plx_regs.h | C register headers |
+| doc/cmap_interface.rst | Clutter map ports, map geometry, visits, update, memory order, registers, reset |
+| doc/cmap_design.rst | Clutter map microarchitecture and unit interfaces |
+| doc/test_plan.rst | Features, cover points and the cases that reach them, formal proofs, for every block |
+| doc/design_review.rst | Review findings of every block and the tests that cover them |
+| sw/pk_cfar_regs.h, sw/pk_plx_regs.h, sw/pk_cmap_regs.h | C register headers |
 | tools/README.rst | The team tools and the steps they run |
 
 ## Building and testing
 
 The test command is `make check`. It runs lint (Verilator and slang on the
-detector's full-size and reduced builds and on the plot extractor at
-PLOT_MAX 256 and 8), the elaboration check of both blocks, the model, unit
-and top-level tests of both blocks with the detector's timing measurement,
-the coverage of each block, the formal proofs and the mutant table. The
-stages run side by side on `nproc` cores and share their job slots, and every
-run keeps its log under build/. `make elab` also fails on any read that can
-pass the end of an array. `.ci/run` installs what these need and calls
-`make check`. A full run of `.ci/run` on a clean clone took 28 minutes on
-8 cores, with other jobs loading the machine, and passed all 7 stages.
+detector's full-size and reduced builds, on the plot extractor at
+PLOT_MAX 256 and 8 and on the clutter map), the elaboration check of every
+block, the model, unit and top-level tests of every block with the
+detector's timing measurement, the coverage of each block, the formal proofs
+and the mutant table. The stages run side by side on `nproc` cores and share
+their job slots, and every run keeps its log under build/. `make elab` also
+fails on any read that can pass the end of an array. `.ci/run` installs what
+these need and calls `make check`. [CHECKTIME]
 
-A plot extractor case that fails would be listed in
-dv/plx/known_failures.txt with its reason, and `make test-plx` reports it
-without failing. The list is empty, and the target fails on a listed case
-that passes as on an unlisted case that fails.
+A plot extractor or clutter map case that fails would be listed in
+dv/plx/known_failures.txt or dv/cmap/known_failures.txt with its reason,
+and `make test-plx` or `make test-cmap` reports it without failing. Both
+lists are empty, and each target fails on a listed case that passes as on an
+unlisted case that fails.
 
 `scripts/mutants.py run -j N` runs N mutant rows at a time. A row that does
 not build, whose line is gone, or whose test passes the wall-clock limit
 (`--timeout`) fails the run and is not counted as killed.
 
-The statistical acceptance (`make stats`, 12 minutes on 8 shared cores),
-synthesis (`make synth`), layout (`make pnr`, 13 minutes), the gate-level run
-(`make gate`), the edge false-alarm measurement (`make edge-far`) and the
-mutant equivalence proofs (`make mutants-equiv`) run outside `make check`
-because of their run time. Each was run on the detector's released RTL from
-a clean clone, with the results above. The plot extractor's synthesis
-(`make synth-plx`), the gate-level run and equivalence check of its netlist
-(`make gate-plx`, `make eq-plx`), its rate measurement behind the detector
-(`make perf-plx`) and the random scenes on further seeds (`make plx-soak`)
-also run outside `make check`. Each was run on the plot extractor's final
-RTL, with the results above. The commands of the synthesis tool, the router,
-the simulator and the equivalence checker are kept in tools/, whose README
-gives their versions and which tool runs each step.
+Some targets run outside `make check` because of their run time. For the
+detector these are the statistical acceptance (`make stats`, 12 minutes on
+8 shared cores), synthesis (`make synth`), layout (`make pnr`), the
+gate-level run (`make gate`), the edge false-alarm measurement
+(`make edge-far`) and the mutant equivalence proofs (`make mutants-equiv`).
+For the plot extractor they are its synthesis (`make synth-plx`), unit
+layouts (`make pnr-plx`, 16 minutes on 3 cores), the gate-level run and
+equivalence check of its netlist (`make gate-plx`, `make eq-plx`), its rate
+measurement (`make perf-plx`) and the random scenes on further seeds
+(`make plx-soak`). For the clutter map they are its synthesis
+(`make synth-cmap`), layout (`make pnr-cmap`, 4 minutes), the gate-level run
+(`make gate-cmap`), the rate measurement (`make perf-cmap`) and the
+statistics (`make stats-cmap`). Each was run with the results above. The
+commands of the synthesis tool, the router, the simulator and the
+equivalence checker are kept in tools/, whose README gives their versions
+and which tool runs each step.
 
 The reference models are Python with NumPy and SciPy in dv/model/ (pkmodel
-for the detector, plxmodel for the plot extractor). The detector's testbench
-is SystemVerilog in dv/tb/ with bound checkers in dv/checkers/, and the plot
-extractor's is in dv/plx/, with a testbench that chains the detector into the
-plot extractor.
-
+for the detector, plxmodel for the plot extractor, cmapmodel for the
+clutter map). The detector's testbench is SystemVerilog in dv/tb/ with bound
+checkers in dv/checkers/, the plot extractor's is in dv/plx/, with a
+testbench that chains the detector into the plot extractor, and the clutter
+map's is in dv/cmap/, with a testbench that chains the detector into the
+clutter map and its AXI4 memory model, and the plot extractor behind them in
+some cases.
