@@ -7,6 +7,7 @@ rtl/common/pk_fifo.v
 rtl/cmap/pk_cmap_csr.v
 rtl/cmap/pk_cmap_cnt.v
 rtl/cmap/pk_cmap_cell.v
+rtl/cmap/pk_cmap_buf.v
 rtl/cmap/pk_cmap_vis.v
 rtl/cmap/pk_cmap_slot.v
 rtl/cmap/pk_cmap_div.v

@@ -137,13 +137,6 @@ module pk_cmap_vis (
   localparam [TAP_CELLS_W-1:0] CELLS_MAX = CMAP_CELLS_MAX;
   localparam [BIN_W-1:0] STEP_RESET = 1;
 
-  localparam ENG_W = 3;
-  localparam [ENG_W-1:0] ENG_IDLE = 3'd0;  // no row request taken
-  localparam [ENG_W-1:0] ENG_LOOK = 3'd1;  // count read issued
-  localparam [ENG_W-1:0] ENG_DEC = 3'd2;  // count known
-  localparam [ENG_W-1:0] ENG_REQ = 3'd3;  // row read offered
-  localparam [ENG_W-1:0] ENG_FILL = 3'd4;  // row read in flight
-
   // ---------------------------------------------------------------------------
   // Ports
   // ---------------------------------------------------------------------------
@@ -241,8 +234,8 @@ module pk_cmap_vis (
   output wire [NS-1:0] buf_wr;
   output wire [NS-1:0] buf_eng;
   output wire [NS*COUNT_W-1:0] buf_cnt;
-  output reg alloc_any;
-  output reg [BUF_W-1:0] alloc_idx;
+  output wire alloc_any;
+  output wire [BUF_W-1:0] alloc_idx;
   output wire ev_group;
   output wire ev_mapped;
   output wire ev_unmapped;
@@ -368,71 +361,28 @@ module pk_cmap_vis (
   reg [BIN_W-1:0] last_bin_q;
   reg [BIN_W-1:0] step_q;
 
-  // Row buffers
-  reg [BIN_W-1:0] buf_tag_q[0:NS-1];
-  reg [NS-1:0] buf_tagv_q;  // holds, or will hold, the newest row of its tag
-  reg [NS-1:0] buf_full_q;  // row complete
-  reg [NS-1:0] buf_err_q;  // row read ended with an error
-  reg [NS-1:0] buf_need_q;  // waiting for the row engine
-  reg [NS-1:0] buf_wr_q;  // row write queued or without its last response
-  reg [COUNT_W-1:0] buf_cnt_q[0:NS-1];
-
-  // Row engine
-  reg [ENG_W-1:0] eng_state_q;
-  reg [BUF_W-1:0] eng_buf_q;
-  reg [BIN_W-1:0] eng_bin_q;
-  reg [COUNT_W-1:0] eng_cnt_q;
+  // Buffer table and row engine
+  wire [NS-1:0] cur_link;
+  wire [NS-1:0] slot_ref;
+  wire [NS*BIN_W-1:0] buf_tag;
+  wire [NS-1:0] buf_tagv;
+  wire eng_busy;
 
   // ===========================================================================
-  // Buffer roles
+  // Slot fields and buffer rows
   // ===========================================================================
-  wire [BUF_W-1:0] slot_buf_0 = slot_buf[0+:BUF_W];
-  wire [BUF_W-1:0] slot_buf_1 = slot_buf[BUF_W+:BUF_W];
   wire [BIN_W-1:0] slot_bin_0 = slot_bin[0+:BIN_W];
   wire [BIN_W-1:0] slot_bin_1 = slot_bin[BIN_W+:BIN_W];
   wire [1:0] slot_wait = slot_valid & ~slot_buf_valid;
 
-  // Slot buffers, the older first
-  wire [BUF_W-1:0] head_buf = slot_head ? slot_buf_1 : slot_buf_0;
-  wire [BUF_W-1:0] tail_buf = slot_head ? slot_buf_0 : slot_buf_1;
-  wire head_holds = slot_valid[slot_head] && slot_buf_valid[slot_head];
-  wire tail_holds = slot_valid[!slot_head] && slot_buf_valid[!slot_head];
-
-  reg [NS-1:0] cur_link;
-  reg [NS-1:0] slot_ref;
-  reg [NS-1:0] eng_own;
-  reg [NS-1:0] buf_free;
-  reg [NS-1:0] buf_free_clean;
+  // Tag and count of each buffer
+  reg [BIN_W-1:0] row_tag[0:NS-1];
+  reg [COUNT_W-1:0] row_count[0:NS-1];
 
   always @(*) begin
-    cur_link       = {NS{1'b0}};
-    slot_ref       = {NS{1'b0}};
-    eng_own        = {NS{1'b0}};
-    buf_free       = {NS{1'b0}};
-    buf_free_clean = {NS{1'b0}};
-    for (i = 0; i < NB; i = i + 1) begin
-      cur_link[i] = cur_have_q && (cur_idx_q == i[BUF_W-1:0]);
-      slot_ref[i] = (slot_valid[0] && slot_buf_valid[0] && (slot_buf_0 == i[BUF_W-1:0])) ||
-          (slot_valid[1] && slot_buf_valid[1] && (slot_buf_1 == i[BUF_W-1:0]));
-      eng_own[i] = (eng_state_q != ENG_IDLE) && (eng_buf_q == i[BUF_W-1:0]);
-      buf_free[i] = !cur_link[i] && !slot_ref[i] && !buf_wr_q[i] && !buf_need_q[i] && !eng_own[i];
-      buf_free_clean[i] = buf_free[i] && !buf_tagv_q[i];
-    end
-  end
-
-  // Free buffer to allocate, one without a useful row first
-  always @(*) begin
-    alloc_any = |buf_free;
-    alloc_idx = {BUF_W{1'b0}};
-    for (i = NB - 1; i >= 0; i = i - 1) begin
-      if (buf_free[i]) begin
-        alloc_idx = i[BUF_W-1:0];
-      end
-    end
-    for (i = NB - 1; i >= 0; i = i - 1) begin
-      if (buf_free_clean[i]) begin
-        alloc_idx = i[BUF_W-1:0];
-      end
+    for (i = 0; i < NS; i = i + 1) begin
+      row_tag[i]   = buf_tag[i*BIN_W+:BIN_W];
+      row_count[i] = buf_cnt[i*COUNT_W+:COUNT_W];
     end
   end
 
@@ -450,27 +400,6 @@ module pk_cmap_vis (
   // CLEAR and a geometry change zero the counts at the end of this cycle,
   // after the group in this cycle has taken its decisions.
   wire clear_apply = csr_clear || geo_change;
-
-  // A waiting slot makes its bin pending
-  wire eng_slot_pend = (slot_wait[0] && (slot_bin_0 == eng_bin_q)) ||
-      (slot_wait[1] && (slot_bin_1 == eng_bin_q));
-
-  // A row is not read while an update or a write of it is outstanding. The
-  // engine's own buffer is left out, since a visit that ended before its
-  // row arrived still needs that read.
-  reg [NS-1:0] pend_hit;
-
-  always @(*) begin
-    pend_hit = {NS{1'b0}};
-    for (i = 0; i < NB; i = i + 1) begin
-      pend_hit[i] = (eng_buf_q != i[BUF_W-1:0]) && (slot_ref[i] || buf_wr_q[i]) &&
-          (buf_tag_q[i] == eng_bin_q);
-    end
-  end
-
-  wire eng_pending = (|pend_hit) || eng_slot_pend ||
-      (own_upd_run && (own_upd_buf != eng_buf_q) && (upd_bin == eng_bin_q)) ||
-      (wq_have && (wq_bin == eng_bin_q)) || (wf_have && (wf_bin == eng_bin_q));
 
   // The open visit ends or is dropped
   reg vis_drop_now;
@@ -509,11 +438,11 @@ module pk_cmap_vis (
   wire cont_now = accept && !over && vis_open_q && !vis_closes;
 
   // Row state of the open visit
-  wire cur_full = buf_full_q[cur_idx_q];
-  wire cur_err = buf_err_q[cur_idx_q];
+  wire cur_full = buf_full[cur_idx_q];
+  wire cur_err = buf_err[cur_idx_q];
   wire cur_ready = cur_have_q && cur_full && !cur_err && !slot_ref[cur_idx_q];
   wire vis_ready = vis_complete_q || cur_ready;
-  wire [COUNT_W-1:0] vis_count = vis_complete_q ? vis_cnt_q : buf_cnt_q[cur_idx_q];
+  wire [COUNT_W-1:0] vis_count = vis_complete_q ? vis_cnt_q : row_count[cur_idx_q];
 
   // A buffer that the ending visit gives up keeps no row for the next one
   reg [NS-1:0] release_now;
@@ -521,7 +450,7 @@ module pk_cmap_vis (
   always @(*) begin
     release_now = {NS{1'b0}};
     for (i = 0; i < NB; i = i + 1) begin
-      release_now[i] = cur_link[i] && vis_closes && !hand_over && !slot_ref[i] && !buf_wr_q[i];
+      release_now[i] = cur_link[i] && vis_closes && !hand_over && !slot_ref[i] && !buf_wr[i];
     end
   end
 
@@ -539,7 +468,7 @@ module pk_cmap_vis (
     // Over the whole index space, so that no read by match_idx meets an
     // entry that this block leaves unassigned
     for (i = 0; i < NS; i = i + 1) begin
-      match[i]   = !geo_change && buf_tagv_q[i] && (buf_tag_q[i] == s1_bin_q) && !release_now[i];
+      match[i]   = !geo_change && buf_tagv[i] && (row_tag[i] == s1_bin_q) && !release_now[i];
       ref_now[i] = slot_ref[i] || (hand_over && cur_link[i]);
       if (match[i]) begin
         match_any = 1'b1;
@@ -553,8 +482,8 @@ module pk_cmap_vis (
 
   // A row of count 0 is complete at once, even when its buffer still waits
   // for the row engine to look the count up.
-  wire match_full = buf_full_q[match_idx] && !buf_err_q[match_idx];
-  wire match_zero = buf_need_q[match_idx] && !cnt_look_valid;
+  wire match_full = buf_full[match_idx] && !buf_err[match_idx];
+  wire match_zero = buf_need[match_idx] && !cnt_look_valid;
   wire match_ready = match_any && !ref_now[match_idx] && (match_full || match_zero);
   wire new_slot_pend = (slot_wait[0] && (slot_bin_0 == s1_bin_q)) ||
       (slot_wait[1] && (slot_bin_1 == s1_bin_q));
@@ -562,7 +491,7 @@ module pk_cmap_vis (
       (new_slot_pend || (hand_over && !cur_have_q && (vis_bin_q == s1_bin_q)));
   wire new_zero = !match_any && !new_pend && (geo_change || !cnt_look_valid);
   wire new_ready = match_ready || new_zero;
-  wire [COUNT_W-1:0] new_cnt = (match_ready && match_full) ? buf_cnt_q[match_idx] : {COUNT_W{1'b0}};
+  wire [COUNT_W-1:0] new_cnt = (match_ready && match_full) ? row_count[match_idx] : {COUNT_W{1'b0}};
   wire new_alloc = start_now && !match_any && !new_pend && alloc_any && !slot_alloc;
 
   // The group's own decisions
@@ -611,7 +540,7 @@ module pk_cmap_vis (
     cur_match_any = 1'b0;
     cur_match_idx = {BUF_W{1'b0}};
     for (i = 0; i < NB; i = i + 1) begin
-      if (buf_tagv_q[i] && (buf_tag_q[i] == vis_bin_q)) begin
+      if (buf_tagv[i] && (row_tag[i] == vis_bin_q)) begin
         cur_match_any = 1'b1;
         cur_match_idx = i[BUF_W-1:0];
       end
@@ -735,7 +664,7 @@ module pk_cmap_vis (
   always @(*) begin
     pf_hit = 1'b0;
     for (i = 0; i < NB; i = i + 1) begin
-      if (buf_tagv_q[i] && (buf_tag_q[i] == pf_bin)) begin
+      if (buf_tagv[i] && (row_tag[i] == pf_bin)) begin
         pf_hit = 1'b1;
       end
     end
@@ -745,126 +674,76 @@ module pk_cmap_vis (
       !slot_alloc && !pf_slot_pend && !clear_apply && !pf_hit && (pf_bin != vis_bin_q) &&
       alloc_any;
 
-  // A queued request for a bin that is no longer wanted is dropped. A row
-  // is kept only while it is filled, prefetched for the open visit, in use
-  // or pending, because a visit takes no row but those.
-  reg [NS-1:0] need_cancel;
-  reg [NS-1:0] buf_drop;
+  // ===========================================================================
+  // Buffer table and row engine
+  // ===========================================================================
+  // A slot allocates first, then a new visit, the open visit and the prefetch
+  wire alloc_take = slot_alloc || new_alloc || cur_alloc || pf_alloc;
+  wire [BIN_W-1:0] alloc_bin = slot_alloc ? slot_alloc_bin :
+      new_alloc ? s1_bin_q : cur_alloc ? vis_bin_q : pf_bin;
 
-  always @(*) begin
-    need_cancel = {NS{1'b0}};
-    buf_drop    = {NS{1'b0}};
-    for (i = 0; i < NB; i = i + 1) begin
-      buf_drop[i] = buf_free[i] && buf_tagv_q[i] && (!vis_open_q || (buf_tag_q[i] != pf_bin));
-      need_cancel[i] = buf_need_q[i] && !cur_link[i] && !slot_ref[i] && !eng_own[i] &&
-          (!vis_open_q || (buf_tag_q[i] != pf_bin));
-    end
-  end
+  pk_cmap_buf u_buf (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear_apply(clear_apply),
+      .cur_have(cur_have_q),
+      .cur_idx(cur_idx_q),
+      .vis_open(vis_open_q),
+      .pf_bin(pf_bin),
+      .alloc_take(alloc_take),
+      .alloc_bin(alloc_bin),
+      .slot_valid(slot_valid),
+      .slot_buf_valid(slot_buf_valid),
+      .slot_buf(slot_buf),
+      .slot_bin(slot_bin),
+      .slot_head(slot_head),
+      .own_upd_run(own_upd_run),
+      .own_upd_buf(own_upd_buf),
+      .own_wout_buf(own_wout_buf),
+      .upd_done(upd_done),
+      .upd_enters(upd_enters),
+      .upd_bin(upd_bin),
+      .upd_newcnt(upd_newcnt),
+      .wr_done(wr_done),
+      .wr_kill(wr_kill),
+      .wq_have(wq_have),
+      .wq_bin(wq_bin),
+      .wf_have(wf_have),
+      .wf_bin(wf_bin),
+      .geo_base(geo_base_q),
+      .geo_cells(geo_cells_q),
+      .cnt_rd_en(cnt_rd_en),
+      .cnt_rd_ready(cnt_rd_ready),
+      .cnt_rd_bin(cnt_rd_bin),
+      .cnt_rd_count(cnt_rd_count),
+      .rd_cmd_valid(rd_cmd_valid),
+      .rd_cmd_ready(rd_cmd_ready),
+      .rd_cmd_addr(rd_cmd_addr),
+      .rd_cmd_beats(rd_cmd_beats),
+      .rd_cmd_bin(rd_cmd_bin),
+      .rd_done(rd_done),
+      .rd_done_err(rd_done_err),
+      .own_fill_buf(own_fill_buf),
+      .zero_en(zero_en),
+      .zero_buf(zero_buf),
+      .zero_addr(zero_addr),
+      .cur_link(cur_link),
+      .slot_ref(slot_ref),
+      .alloc_any(alloc_any),
+      .alloc_idx(alloc_idx),
+      .buf_tag(buf_tag),
+      .buf_tagv(buf_tagv),
+      .buf_full(buf_full),
+      .buf_err(buf_err),
+      .buf_need(buf_need),
+      .buf_wr(buf_wr),
+      .buf_eng(buf_eng),
+      .buf_cnt(buf_cnt),
+      .eng_busy(eng_busy)
+  );
 
   // ===========================================================================
-  // Row engine: count lookup, then a row read or a zeroed last word
-  // ===========================================================================
-  reg eng_pick_any;
-  reg [BUF_W-1:0] eng_pick;
-
-  always @(*) begin
-    eng_pick_any = |(buf_need_q & ~need_cancel);
-    eng_pick = {BUF_W{1'b0}};
-    for (i = NB - 1; i >= 0; i = i - 1) begin
-      if (buf_need_q[i] && !need_cancel[i]) begin
-        eng_pick = i[BUF_W-1:0];
-      end
-    end
-    if (tail_holds && buf_need_q[tail_buf]) begin
-      eng_pick = tail_buf;
-    end
-    if (head_holds && buf_need_q[head_buf]) begin
-      eng_pick = head_buf;
-    end
-    if (cur_have_q && buf_need_q[cur_idx_q]) begin
-      eng_pick = cur_idx_q;
-    end
-  end
-
-  wire eng_live = buf_need_q[eng_buf_q] && !clear_apply;
-  wire eng_zero = (eng_state_q == ENG_DEC) && eng_live && (cnt_rd_count == {COUNT_W{1'b0}});
-  wire eng_issue = (eng_state_q == ENG_REQ) && eng_live && rd_cmd_ready;
-  wire eng_filled = (eng_state_q == ENG_FILL) && rd_done;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      eng_state_q <= ENG_IDLE;
-      eng_buf_q   <= {BUF_W{1'b0}};
-      eng_bin_q   <= {BIN_W{1'b0}};
-      eng_cnt_q   <= {COUNT_W{1'b0}};
-    end else begin
-      case (eng_state_q)
-        ENG_IDLE: begin
-          if (eng_pick_any && !clear_apply) begin
-            eng_state_q <= ENG_LOOK;
-            eng_buf_q   <= eng_pick;
-            eng_bin_q   <= buf_tag_q[eng_pick];
-          end
-        end
-        ENG_LOOK: begin
-          if (!eng_live) begin
-            eng_state_q <= ENG_IDLE;
-          end else if (cnt_rd_ready) begin
-            eng_state_q <= ENG_DEC;
-          end
-        end
-        ENG_DEC: begin
-          eng_cnt_q <= cnt_rd_count;
-          if (!eng_live || eng_zero || eng_pending) begin
-            eng_state_q <= ENG_IDLE;
-          end else begin
-            eng_state_q <= ENG_REQ;
-          end
-        end
-        ENG_REQ: begin
-          if (!eng_live) begin
-            eng_state_q <= ENG_IDLE;
-          end else if (rd_cmd_ready) begin
-            eng_state_q <= ENG_FILL;
-          end
-        end
-        default: begin
-          if (rd_done) begin
-            eng_state_q <= ENG_IDLE;
-          end
-        end
-      endcase
-    end
-  end
-
-  assign cnt_rd_en = (eng_state_q == ENG_LOOK) && eng_live;
-  assign cnt_rd_bin = eng_bin_q;
-
-  assign rd_cmd_valid = (eng_state_q == ENG_REQ) && eng_live;
-  assign rd_cmd_addr = {geo_base_q, {(AW - BASE_W) {1'b0}}} +
-      {{(AW - BIN_W - 11) {1'b0}}, eng_bin_q, 11'd0};
-  // Only the word bits are kept.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [CELLS_W:0] geo_cells_up = {1'b0, geo_cells_q} + {{(CELLS_W - 1) {1'b0}}, 2'd3};
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign rd_cmd_beats = geo_cells_up[CMAP_BEATS_W+1:2];
-  assign rd_cmd_bin   = eng_bin_q;
-  assign own_fill_buf = eng_buf_q;
-
-  // A row taken with count 0 has its padding entries written back as 0, so
-  // its last word is zeroed before the update merges into it. Only the word
-  // bits of n - 1 are kept.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [CELLS_W-1:0] last_cell = geo_cells_q - 1'b1;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign zero_en = eng_zero;
-  assign zero_buf = eng_buf_q;
-  assign zero_addr = last_cell[CELLS_W-2:2];
-
-  // ===========================================================================
-  // Visit hand-off and buffer state to the slots
+  // Visit hand-off to the slots
   // ===========================================================================
   assign end_valid = hand_over;
   assign end_acc = vis_acc_q;
@@ -879,90 +758,6 @@ module pk_cmap_vis (
   assign end_cells = geo_cells_q;
   assign end_base = geo_base_q;
   assign vis_clear = clear_apply;
-
-  assign buf_full = buf_full_q;
-  assign buf_err = buf_err_q;
-  assign buf_need = buf_need_q;
-  assign buf_wr = buf_wr_q;
-  assign buf_eng = eng_own;
-  assign buf_cnt = {buf_cnt_q[3], buf_cnt_q[2], buf_cnt_q[1], buf_cnt_q[0]};
-
-  // ===========================================================================
-  // Buffer table
-  // ===========================================================================
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      buf_tagv_q <= {NS{1'b0}};
-      buf_full_q <= {NS{1'b0}};
-      buf_err_q  <= {NS{1'b0}};
-      buf_need_q <= {NS{1'b0}};
-      buf_wr_q   <= {NS{1'b0}};
-      for (i = 0; i < NS; i = i + 1) begin
-        buf_tag_q[i] <= {BIN_W{1'b0}};
-        buf_cnt_q[i] <= {COUNT_W{1'b0}};
-      end
-    end else begin
-      // Requests no longer wanted
-      buf_need_q <= buf_need_q & ~need_cancel;
-      buf_tagv_q <= buf_tagv_q & ~need_cancel & ~buf_drop;
-
-      // Row engine
-      if (eng_zero) begin
-        buf_need_q[eng_buf_q] <= 1'b0;
-        buf_full_q[eng_buf_q] <= 1'b1;
-        buf_err_q[eng_buf_q]  <= 1'b0;
-        buf_cnt_q[eng_buf_q]  <= {COUNT_W{1'b0}};
-      end
-      if (eng_issue) begin
-        buf_need_q[eng_buf_q] <= 1'b0;
-      end
-      if (eng_filled) begin
-        if (buf_tagv_q[eng_buf_q]) begin
-          buf_full_q[eng_buf_q] <= !rd_done_err;
-          buf_err_q[eng_buf_q]  <= rd_done_err;
-          buf_cnt_q[eng_buf_q]  <= eng_cnt_q;
-          if (rd_done_err && !cur_link[eng_buf_q] && !slot_ref[eng_buf_q]) begin
-            buf_tagv_q[eng_buf_q] <= 1'b0;
-          end
-        end else begin
-          buf_full_q[eng_buf_q] <= 1'b0;
-          buf_err_q[eng_buf_q]  <= 1'b0;
-        end
-      end
-
-      // Update and write back
-      if (upd_done) begin
-        buf_wr_q[own_upd_buf] <= 1'b1;
-        if (upd_enters) begin
-          buf_full_q[own_upd_buf] <= 1'b1;
-          buf_err_q[own_upd_buf]  <= 1'b0;
-          buf_cnt_q[own_upd_buf]  <= upd_newcnt;
-        end
-      end
-      if (wr_done) begin
-        buf_wr_q[own_wout_buf] <= 1'b0;
-      end
-      if (wr_kill && buf_tagv_q[own_wout_buf] && (buf_tag_q[own_wout_buf] == wf_bin)) begin
-        buf_cnt_q[own_wout_buf] <= {COUNT_W{1'b0}};
-      end
-
-      // Clear: no row is kept and no request stands
-      if (clear_apply) begin
-        buf_tagv_q <= {NS{1'b0}};
-        buf_need_q <= {NS{1'b0}};
-      end
-
-      // Allocation, after the clear so that a geometry change keeps it
-      if (slot_alloc || new_alloc || cur_alloc || pf_alloc) begin
-        buf_tag_q[alloc_idx] <= slot_alloc ? slot_alloc_bin :
-            new_alloc ? s1_bin_q : cur_alloc ? vis_bin_q : pf_bin;
-        buf_tagv_q[alloc_idx] <= 1'b1;
-        buf_full_q[alloc_idx] <= 1'b0;
-        buf_err_q[alloc_idx] <= 1'b0;
-        buf_need_q[alloc_idx] <= 1'b1;
-      end
-    end
-  end
 
   // ===========================================================================
   // Events, status and probes
@@ -1001,7 +796,7 @@ module pk_cmap_vis (
 
   assign st_enabled = enabled_q;
   assign st_visit = vis_open_q;
-  assign st_row_busy = (eng_state_q != ENG_IDLE) || wq_have || wf_have;
+  assign st_row_busy = eng_busy || wq_have || wf_have;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -109,7 +109,7 @@ bind pk_cmap pk_cmap_own_chk u_pk_cmap_own_chk (
     .buf_cell      (buf_cell),
     .buf_fetch     (buf_fetch),
     .rd_beat_valid (rd_beat_valid),
-    .fill_active   (u_vis.eng_state_q == 3'd4),
+    .fill_active   (u_vis.u_buf.eng_state_q == 3'd4),
     .own_fill_buf  (own_fill_buf),
     .own_upd_run   (own_upd_run),
     .own_upd_buf   (own_upd_buf),

@@ -19,7 +19,7 @@ bmc: smtbmc yices
 cov: smtbmc yices
 
 [script]
-read_slang -I . --top pk_cmap_formal pk_rst_sync.v pk_ram_sp_free.v pk_fifo.v pk_cmap_csr.v pk_cmap_cnt.v pk_cmap_cell.v pk_cmap_vis.v pk_cmap_slot.v pk_cmap_div.v pk_cmap_upd.v pk_cmap_axi.v pk_cmap.v pk_cmap_formal.sv
+read_slang -I . --top pk_cmap_formal pk_rst_sync.v pk_ram_sp_free.v pk_fifo.v pk_cmap_csr.v pk_cmap_cnt.v pk_cmap_cell.v pk_cmap_buf.v pk_cmap_vis.v pk_cmap_slot.v pk_cmap_div.v pk_cmap_upd.v pk_cmap_axi.v pk_cmap.v pk_cmap_formal.sv
 prep -top pk_cmap_formal
 flatten
 setundef -undriven -anyseq
@@ -33,6 +33,7 @@ rtl/common/pk_fifo.v
 rtl/cmap/pk_cmap_csr.v
 rtl/cmap/pk_cmap_cnt.v
 rtl/cmap/pk_cmap_cell.v
+rtl/cmap/pk_cmap_buf.v
 rtl/cmap/pk_cmap_vis.v
 rtl/cmap/pk_cmap_slot.v
 rtl/cmap/pk_cmap_div.v

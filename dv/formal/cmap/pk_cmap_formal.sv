@@ -289,7 +289,7 @@ module pk_cmap_formal #(
   // ===========================================================================
   // Row buffer and accumulator ownership
   // ===========================================================================
-  wire       fill_active = u_cmap.u_vis.eng_state_q == 3'd4;
+  wire       fill_active = u_cmap.u_vis.u_buf.eng_state_q == 3'd4;
   wire       wout_active = u_cmap.wf_have;
 
   always_comb if (live) begin
