@@ -14,8 +14,8 @@ which sit in the top ``pk_cmap`` beside its units and ``pk_rst_sync``, whose
 output is the reset of every unit. ``pk_cmap_cell`` is the per-cell path.
 It returns the map threshold of every tap beat and adds each map cell's peak
 into the visit's accumulator. ``pk_cmap_vis`` takes every decision at a
-group's first cell, owns the buffer table and runs the row engine, which
-looks up counts and fills buffers. ``pk_cmap_slot`` holds the
+group's first cell. Its ``pk_cmap_buf`` owns the buffer table and runs the
+row engine, which looks up counts and fills buffers. ``pk_cmap_slot`` holds the
 ended visits, starts their updates and queues the row writes.
 ``pk_cmap_upd`` rewrites a row in its buffer, with ``pk_cmap_div`` for the
 mean. ``pk_cmap_axi`` moves rows between the buffers and memory, and
@@ -29,8 +29,9 @@ Unit          Contents
 pk_cmap_cell  Tap register, map cell index, row buffer lookup, offset and
               saturation, return register, peak and accumulation pipeline
 pk_cmap_vis   Configuration sampling, group and visit decisions, geometry
-              change, buffer table and allocation, prefetch step, row
-              engine, pending checks, group events, STATUS sources
+              change, prefetch step, group events, STATUS sources
+pk_cmap_buf   Buffer table and allocation, row engine and its pending
+              checks, placed inside pk_cmap_vis
 pk_cmap_slot  Two slots of ended visits, one per accumulator, update start,
               clear of the slots, write queue and write in flight, write
               error handling
@@ -141,7 +142,7 @@ A narrower macro of the same depth is not in the families.
 3.2 Buffer table
 ----------------
 
-``pk_cmap_vis`` keeps one entry per row buffer, given in the table below.
+``pk_cmap_buf`` keeps one entry per row buffer, given in the table below.
 The table and the slot fields are indexed over four entries, so that a
 two-bit index never selects an unassigned entry, and the fourth entry is
 never allocated.
