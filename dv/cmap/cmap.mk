@@ -37,8 +37,8 @@ CMAP_CASES     ?= $(shell $(CMAP_GEN) --list)
 CMAP_PLX_CASES ?= cmap_land_point cmap_two_instances
 CMAP_AXI_TESTS ?= single shared
 
-CMAP_SOURCES := $(wildcard $(CMAP_TB_DIR)/*.sv $(CMAP_TB_DIR)/*.f dv/cmap/checkers/*.sv dv/tb/*.sv \
-                dv/tb/*.svh dv/checkers/*.sv rtl/*.v rtl/*/*.v rtl/include/*.vh) \
+CMAP_SOURCES := $(wildcard $(CMAP_TB_DIR)/*.sv $(CMAP_TB_DIR)/*.f dv/cmap/checkers/*.sv \
+                dv/cmap/checkers/*.f dv/tb/*.sv dv/tb/*.svh dv/checkers/*.sv rtl/*.v rtl/*/*.v rtl/include/*.vh) \
                 $(wildcard $(CMAP_RTL_F)) $(CMAP_CFAR_F) $(CMAP_PLX_F)
 CMAP_MODEL   := $(wildcard dv/model/*.py dv/model/cmapmodel/*.py dv/model/pkmodel/*.py)
 

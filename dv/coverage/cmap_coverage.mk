@@ -17,7 +17,7 @@ CMAP_COV_UNIT    := --timescale 1ns/1ps -Wno-lint -Wno-style --x-initial unique 
 $(CMAP_COV_OUT)/vl%/Vtb_cmap: $(CMAP_SOURCES)
 	@mkdir -p $(CMAP_COV_OUT)
 	$(COV_VERILATOR) $(CMAP_COV_FLAGS) -Mdir $(CMAP_COV_OUT)/vl$* $(cmap_list) \
-	    -f dv/cmap/checkers/checkers.f --top-module tb_cmap -GINSTANCES=$* -o Vtb_cmap \
+	    --top-module tb_cmap -GINSTANCES=$* -o Vtb_cmap \
 	    >$(CMAP_COV_OUT)/vl$*.log 2>&1 || { tail -n 20 $(CMAP_COV_OUT)/vl$*.log; exit 1; }
 
 # $(call cmap_cov_unit,UNIT)

@@ -10,3 +10,4 @@ dv/cmap/checkers/cmap_axi_chk.sv
 dv/cmap/checkers/cmap_grp_chk.sv
 dv/cmap/checkers/cmap_bind.sv
 -f dv/checkers/checkers.f
+-f dv/cmap/checkers/checkers.f
