@@ -37,6 +37,13 @@ CMAP_CASES     ?= $(shell $(CMAP_GEN) --list)
 CMAP_PLX_CASES ?= cmap_land_point cmap_two_instances
 CMAP_AXI_TESTS ?= single shared
 
+# A list may also be given with commas (CMAP_CASES=cmap_wrap,cmap_k0), so
+# that it fits one word of a mutant row's test.
+cmap_comma     := ,
+cmap_cases      = $(subst $(cmap_comma), ,$(CMAP_CASES))
+cmap_plx_cases  = $(subst $(cmap_comma), ,$(CMAP_PLX_CASES))
+cmap_axi_tests  = $(subst $(cmap_comma), ,$(CMAP_AXI_TESTS))
+
 CMAP_SOURCES := $(wildcard $(CMAP_TB_DIR)/*.sv $(CMAP_TB_DIR)/*.f dv/cmap/checkers/*.sv \
                 dv/cmap/checkers/*.f dv/tb/*.sv dv/tb/*.svh dv/checkers/*.sv rtl/*.v rtl/*/*.v rtl/include/*.vh) \
                 $(wildcard $(CMAP_RTL_F)) $(CMAP_CFAR_F) $(CMAP_PLX_F)
@@ -70,13 +77,18 @@ $(CMAP_CASE_DIR)/%.stamp: $(CMAP_MODEL)
 	touch $@
 
 cmap-cases:
-	@$(if $(strip $(CMAP_CASES)),,echo "cmap-cases: no cases from the generator"; exit 1;) \
+	@$(if $(strip $(cmap_cases)),,echo "cmap-cases: no cases from the generator"; exit 1;) \
 	$(MAKE) -f $(firstword $(MAKEFILE_LIST)) --no-print-directory \
-	    $(foreach c,$(CMAP_CASES),$(CMAP_CASE_DIR)/$(c).stamp)
+	    $(foreach c,$(cmap_cases),$(CMAP_CASE_DIR)/$(c).stamp)
 
+# Only the builds that the selected cases run on
 cmap-build: cmap-cases
-	+$(if $(filter verilator,$(CMAP_SIMS)),$(MAKE) -f $(firstword $(MAKEFILE_LIST)) --no-print-directory \
-	    -j $(CMAP_JOBS) $(CMAP_OUT)/vl1/Vtb_cmap $(CMAP_OUT)/vl2/Vtb_cmap $(CMAP_OUT)/vl_axi/Vtb_cmap_axi)
+	+@$(if $(filter verilator,$(CMAP_SIMS)),builds=$$(for c in $(cmap_cases); do \
+	    awk '$$1 == "instances" { n = $$2 } END { print "$(CMAP_OUT)/vl" (n ? n : 1) "/Vtb_cmap" }' \
+	        $(CMAP_CASE_DIR)/$$c/params.txt 2>/dev/null || echo $(CMAP_OUT)/vl1/Vtb_cmap; \
+	    done | sort -u); \
+	$(MAKE) -f $(firstword $(MAKEFILE_LIST)) --no-print-directory -j $(CMAP_JOBS) $$builds \
+	    $(if $(strip $(cmap_axi_tests)),$(CMAP_OUT)/vl_axi/Vtb_cmap_axi))
 
 # Every build that test-cmap runs on, without a run
 test-cmap-build: cmap-build
@@ -90,9 +102,13 @@ test-cmap-build: cmap-build
 # make cmap-one CMAP_SIM=verilator|sim CMAP_TEST=axi CMAP_CASE=single|shared
 # A case with "OPT random_init 1" in its cmap.txt starts pk_cmap from a
 # random two-state value.
-CMAP_SIM  ?= verilator
-CMAP_TEST ?= case
-CMAP_PLX  ?=
+# CMAP_MAX_CYCLES lowers the testbench's cycle limit of a case. A fault that
+# keeps the memory busy after the stimulus otherwise runs to the 40,000,000
+# cycle default.
+CMAP_SIM        ?= verilator
+CMAP_TEST       ?= case
+CMAP_PLX        ?=
+CMAP_MAX_CYCLES ?=
 
 cmap-one:
 	@dir=$(CMAP_CASE_DIR)/$(CMAP_CASE); \
@@ -111,6 +127,7 @@ cmap-one:
 	    inst=$${inst:-1}; \
 	    random=$$(awk '$$1 == "OPT" && $$2 == "random_init" && $$3 == 1' $$dir/cmap*.txt 2>/dev/null); \
 	    plus="+case=$$dir +seed=$(CMAP_SEED) +log=$(CMAP_LOG_DIR)/$$name.log $(if $(CMAP_PLX),+plx)"; \
+	    plus="$$plus $(if $(CMAP_MAX_CYCLES),+max_cycles=$(CMAP_MAX_CYCLES))"; \
 	    if [ "$(CMAP_SIM)" = verilator ]; then \
 	        cmd="$(CMAP_OUT)/vl$$inst/Vtb_cmap $$plus +verilator+seed+$(CMAP_SEED) +verilator+error+limit+20"; \
 	        [ -z "$$random" ] || cmd="$$cmd +verilator+rand+reset+2"; \
@@ -143,9 +160,9 @@ test-cmap: cmap-build
 	runs=$(CMAP_OUT)/runs.txt; results=$(CMAP_OUT)/results.txt; \
 	: >$$runs; \
 	for s in $(CMAP_SIMS); do \
-	    for t in $(CMAP_AXI_TESTS); do echo "CMAP_SIM=$$s CMAP_TEST=axi CMAP_CASE=$$t" >>$$runs; done; \
-	    for c in $(CMAP_CASES); do echo "CMAP_SIM=$$s CMAP_CASE=$$c" >>$$runs; done; \
-	    for c in $(CMAP_PLX_CASES); do echo "CMAP_SIM=$$s CMAP_CASE=$$c CMAP_PLX=1" >>$$runs; done; \
+	    for t in $(cmap_axi_tests); do echo "CMAP_SIM=$$s CMAP_TEST=axi CMAP_CASE=$$t" >>$$runs; done; \
+	    for c in $(cmap_cases); do echo "CMAP_SIM=$$s CMAP_CASE=$$c" >>$$runs; done; \
+	    for c in $(cmap_plx_cases); do echo "CMAP_SIM=$$s CMAP_CASE=$$c CMAP_PLX=1" >>$$runs; done; \
 	done; \
 	xargs -P $(CMAP_JOBS) -L 1 $(MAKE) -f $(firstword $(MAKEFILE_LIST)) --no-print-directory -s cmap-one \
 	    <$$runs >$$results 2>$(CMAP_OUT)/xargs.err; \

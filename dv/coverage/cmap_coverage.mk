@@ -40,7 +40,7 @@ coverage-cmap-build: cmap-cases $(CMAP_UPD_VECS)
 coverage-cmap: coverage-cmap-build
 	@rm -rf $(CMAP_COV_OUT)/runs $(CMAP_COV_OUT)/logs $(CMAP_COV_OUT)/failed.txt
 	@mkdir -p $(CMAP_COV_OUT)/runs $(CMAP_COV_OUT)/logs
-	@{ for c in $(CMAP_CASES); do echo "$$c case $(CMAP_CASE_DIR)/$$c"; done; \
+	@{ for c in $(cmap_cases); do echo "$$c case $(CMAP_CASE_DIR)/$$c"; done; \
 	   for r in $(CMAP_AXI_RUNS); do \
 	       echo "axi_$$(echo $$r | tr ':+=' '_  ' | tr -d ' ') unit $(CMAP_COV_OUT)/unit_axi/Vtb $$(echo $$r | tr ':' ' ')"; \
 	   done; \
