@@ -365,6 +365,20 @@ def cmap_step2(seed):
     return c
 
 
+def cmap_offset_max(seed):
+    c = land_scene(MapCase("cmap_offset_max", seed, offset=60.0))
+    c.rotate(5, 16)
+    return c
+
+
+def cmap_count_max(seed):
+    c = land_scene(MapCase("cmap_count_max", seed, learn=1))
+    for scan in range(258):
+        for b in (2, 3):
+            c.group(b, scan)
+    return c
+
+
 def cmap_slow_memory(seed):
     c = land_scene(MapCase("cmap_slow_memory", seed, memory=(1000, 4000, 30)))
     c.rotate(5, 16)
@@ -463,6 +477,8 @@ CASES = {
     "cmap_reset_slow": (cmap_reset_slow, 123),
     "cmap_random_init": (cmap_random_init, 124),
     "cmap_two_instances": (cmap_two_instances, 125),
+    "cmap_offset_max": (cmap_offset_max, 126),
+    "cmap_count_max": (cmap_count_max, 127),
 }
 
 
