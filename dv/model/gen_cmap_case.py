@@ -314,6 +314,15 @@ def cmap_read_error(seed):
     return c
 
 
+def cmap_read_error_slow(seed):
+    c = land_scene(MapCase("cmap_read_error_slow", seed, memory=(1500, 3000, 50)))
+    c.items.read_error(3, 2)
+    c.items.read_error(9, 3, beat=0)
+    c.items.read_error(5, 1, beat=3)
+    c.rotate(6, 16)
+    return c
+
+
 def cmap_write_error(seed):
     c = land_scene(MapCase("cmap_write_error", seed))
     c.items.write_error(4, 1)
@@ -479,6 +488,7 @@ CASES = {
     "cmap_two_instances": (cmap_two_instances, 125),
     "cmap_offset_max": (cmap_offset_max, 126),
     "cmap_count_max": (cmap_count_max, 127),
+    "cmap_read_error_slow": (cmap_read_error_slow, 128),
 }
 
 
