@@ -1554,6 +1554,9 @@ cmap_change_l         L changed from 64 to 72 mid-scan
 cmap_short_sweeps     M = 2, short sweeps in land bins and a sweep without trigger, CMAP_MODE 2
 cmap_oversize         Two groups at L = 1,032 (1,032 map cells) between groups at L = 64
 cmap_read_error       Read errors on the third read of bin 3 and on beat 0 of the fourth of bin 9
+cmap_read_error_slow  As cmap_read_error with a memory of 1,500 to 3,000 cycles, ready 50%, and
+                      an error on beat 3 of the second read of bin 5, so that the errors fall
+                      on rows that a visit already holds
 cmap_write_error      Write errors on the second write of bin 4 and the third of bin 9
 cmap_learn_k7         K = 7, LEARN = 12, CMAP_MODE 2, 20 scans of 4 bins from a cleared map
 cmap_mode0            CMAP_MODE 0 with a moving target
@@ -1568,6 +1571,9 @@ cmap_reset_slow       As cmap_reset_burst with a memory of 200 to 900 cycles, re
 cmap_random_init      As cmap_land_point from random initial state
 cmap_two_instances    Two instances on one memory (RS 0 and AB 4, RS 2 and AB 5), the first
                       reset mid-scan while the second runs
+cmap_offset_max       As cmap_land_point with OFFSET = 60.0, so that valid returns saturate
+cmap_count_max        Bins 2 and 3 visited alternately over 258 scans with LEARN 1, so that
+                      the count of both bins saturates at 255
 ====================  ============================================================================
 
 ``cmap_two_instances`` resets the first instance in the cycle after the AW
@@ -1585,7 +1591,7 @@ prefix ``c_cmap_``, and ``make coverage-cmap`` counts them from this table.
 Cover point            Case                   Event
 =====================  =====================  ==============================================
 prefetch_hit           cmap_land_point        A visit mapped from its first group
-on_demand              cmap_sector_scan       First group of a visit unmapped, later mapped
+on_demand              cmap_enable_toggle     First group of a visit unmapped, later mapped
 pending_takeover       cmap_staring           Visit started in a pending row
 visit_max              cmap_staring           Visit ended after 255 groups
 enable_toggle          cmap_enable_toggle     Visit ended by ENABLE with no group open
@@ -1594,11 +1600,11 @@ geometry_drop          cmap_change_m          Visit dropped by a change of M
 oversize               cmap_oversize          Oversize group
 flagged                cmap_short_sweeps      Flagged group mapped and not accumulated
 acc_held               cmap_slow_memory       Group not accumulated, accumulator held
-read_error             cmap_read_error        Visit with a read error updated as count 0
+read_error             cmap_read_error_slow   Visit with a read error updated as count 0
 write_error            cmap_write_error       Count set to 0 by a write error
-count_saturated        cmap_staring           Update from count 255
+count_saturated        cmap_count_max         Update from count 255
 reset_mid_burst        cmap_reset_burst       Reset with a write burst outstanding
-threshold_saturated    cmap_land_point        Return of 0xFFFF
+threshold_saturated    cmap_offset_max        Return of 0xFFFF
 map_used               cmap_land_point        Decision with the MAP bit set
 =====================  =====================  ==============================================
 
@@ -1693,57 +1699,72 @@ file group in rough proportion to its logic lines and half in control
 logic. Rows M83, M84 and M88 were retired when their lines moved from the
 visit unit to ``pk_cmap_slot.v``, and M110 to M112 replace them there with
 the seed ``clutter-map-second``. The rows of the AXI engine, the row update
-and the register unit are run against their unit tests, and every other row
-against ``make test-cmap``. The results of ``scripts/mutants.py run`` on
-these rows are given in the table below.
+and the register unit are run against their unit tests. Every other row runs
+one chained case in the simulator, the first case in order of run time that
+kills it, and M111 runs with a cycle limit of 400,000 because its fault keeps
+the memory busy after the stimulus. The results of ``scripts/mutants.py run``
+on these rows are given in the table below.
 
-==============================  =====  ======  ========================================
-Rows                            Count  Killed  Remark
-==============================  =====  ======  ========================================
-M92 to M95 (AXI engine)         4      4
-M96 to M99 (register unit)      4      4       M98 survived the first run and is killed
-                                               by the BASE check at every AB
-M100 to M103 (row update)       4      4
-Visit, slot, cell and top       18     -       Not run, because every chained case
-                                               still fails as a known failure, which
-                                               would hide the fault of a row
-==============================  =====  ======  ========================================
+=======================  ============  =====  ======  ======  ====================================
+Rows                     Unit          Count  Killed  Waived  Case or remark
+=======================  ============  =====  ======  ======  ====================================
+M92 to M95               AXI engine    4      4       0
+M96 to M99               Registers     4      4       0       M98 survived the first run and is
+                                                              killed by the BASE check at every AB
+M100 to M103             Row update    4      4       0
+M80, M82, M87, M89, M90  Visit         5      5       0       cmap_wrap
+M85                      Visit         1      1       0       cmap_sector_scan
+M86                      Visit         1      1       0       cmap_sector_slow
+M81, M91                 Visit         2      0       2       Survive every chained case
+M104 to M106             Cell path     3      3       0       cmap_wrap
+M107 to M109             Top level     3      3       0       cmap_wrap
+M110 to M112             Slots         3      3       0       cmap_wrap
+=======================  ============  =====  ======  ======  ====================================
+
+M81 makes the visit unit take a free buffer that still holds a row before a
+clean one. The overwritten row could have served a later visit of its bin
+without a read, but the interface specification requires a mapped group only
+for a row read since the last visit of its bin, so no case can tell the fault
+from the design. M91 sets the unused fourth entry of the buffer index space in
+the slot reference vector. The loop below it sets the three entries in use,
+and no visit, row engine or slot holds index 3, so no reader selects the
+entry. That argument is taken from the RTL and has not been proved with a
+miter, because the visit unit has no miter harness.
 
 10.8 Coverage
 -------------
 
 ``make coverage-cmap`` runs every chained case of ``make test-cmap`` and the
-runs of the three unit tests in Verilator, on coverage builds with the
-bound checkers of the visit and cell units, and judges line and branch
-coverage of ``rtl/cmap/`` against 90% and the cover points of Section 10.5.
-A run that fails counts for no coverage, and any failed run fails the
-target. The target is not yet part of ``make check``, because every chained
-case still fails its checker on beat 1 of the first record (a known
-failure of ``make test-cmap``). With those runs left out, only the unit
-runs count and 16 cover points are missing from the data. The figures
-measured over all 38 runs, counting the chained cases whatever the
-checker's verdict, are given in the table below.
+runs of the three unit tests in Verilator, on coverage builds with every
+bound checker of the clutter map, and judges line and branch coverage of
+``rtl/cmap/`` against 90% and the cover points of Section 10.5. A run that
+fails counts for no coverage, and any failed run fails the target. The
+figures measured over its 42 runs, all of which pass, are given in the
+table below. No exclusion is listed.
 
 =============  ==============  ==============
 Unit           Lines           Branches
 =============  ==============  ==============
 pk_cmap        21/21   100.0%  22/22   100.0%
-pk_cmap_axi    170/170 100.0%  54/54   100.0%
-pk_cmap_cell   141/141 100.0%  47/48    97.9%
+pk_cmap_axi    182/182 100.0%  60/60   100.0%
+pk_cmap_cell   141/141 100.0%  48/48   100.0%
 pk_cmap_cnt    17/17   100.0%  10/10   100.0%
 pk_cmap_csr    141/141 100.0%  24/24   100.0%
 pk_cmap_div    40/40   100.0%  14/14   100.0%
-pk_cmap_slot   126/126 100.0%  40/42    95.2%
+pk_cmap_slot   126/126 100.0%  41/42    97.6%
 pk_cmap_upd    89/89   100.0%  34/34   100.0%
 pk_cmap_vis    313/324  96.6%  111/116  95.7%
-Total          1058/1069 99.0% 356/364  97.8%
+Total          1070/1081 99.0% 364/370  98.4%
 =============  ==============  ==============
 
-Over the same runs, c_cmap_read_error, c_cmap_count_saturated,
-c_cmap_reset_mid_burst and c_cmap_threshold_saturated are never hit,
-c_cmap_on_demand is hit by cmap_enable_toggle and cmap_staring but not by
-cmap_sector_scan, and c_cmap_map_used is in no checker, because the MAP
-bit is set in the detector. No exclusion is listed yet.
+The lines left in the visit unit are reachable. They are a CLEAR while a
+group is open, a visit that links a buffer already holding its row, and the
+row engine losing its request while it looks up a count or waits to issue
+the read. Every cover point of Section 10.5 is hit by its case except
+c_cmap_map_used, which is in no checker of ``pk_cmap`` because the MAP bit
+is set in the detector. The target therefore still fails and is not part
+of ``make check``. It took 230 seconds with three jobs on a shared machine,
+without its builds.
 
 10.9 Statistics
 ---------------
@@ -1766,8 +1787,8 @@ K      g   sigma  OFFSET  Cells    Measured  Closed form  Standard error
 Every point falls within three standard errors. The chained cases have not
 yet run, because the testbench and the RTL are not yet merged.
 
-10.8 Rate
----------
+10.10 Rate
+----------
 
 ``make perf-cmap`` plays steady rotations against a memory of 1,000 cycles
 with ready at 50%, learns for two scans and then counts the groups mapped.
