@@ -17,7 +17,7 @@ CMAP_COV_UNIT    := --timescale 1ns/1ps -Wno-lint -Wno-style --x-initial unique 
 $(CMAP_COV_OUT)/vl%/Vtb_cmap: $(CMAP_SOURCES)
 	@mkdir -p $(CMAP_COV_OUT)
 	$(COV_VERILATOR) $(CMAP_COV_FLAGS) -Mdir $(CMAP_COV_OUT)/vl$* $(cmap_list) \
-	    -f dv/cmap/checkers/checkers.f --top-module tb_cmap -GINSTANCES=$* -o Vtb_cmap \
+	    --top-module tb_cmap -GINSTANCES=$* -o Vtb_cmap \
 	    >$(CMAP_COV_OUT)/vl$*.log 2>&1 || { tail -n 20 $(CMAP_COV_OUT)/vl$*.log; exit 1; }
 
 # $(call cmap_cov_unit,UNIT)
@@ -40,7 +40,7 @@ coverage-cmap-build: cmap-cases $(CMAP_UPD_VECS)
 coverage-cmap: coverage-cmap-build
 	@rm -rf $(CMAP_COV_OUT)/runs $(CMAP_COV_OUT)/logs $(CMAP_COV_OUT)/failed.txt
 	@mkdir -p $(CMAP_COV_OUT)/runs $(CMAP_COV_OUT)/logs
-	@{ for c in $(CMAP_CASES); do echo "$$c case $(CMAP_CASE_DIR)/$$c"; done; \
+	@{ for c in $(cmap_cases); do echo "$$c case $(CMAP_CASE_DIR)/$$c"; done; \
 	   for r in $(CMAP_AXI_RUNS); do \
 	       echo "axi_$$(echo $$r | tr ':+=' '_  ' | tr -d ' ') unit $(CMAP_COV_OUT)/unit_axi/Vtb $$(echo $$r | tr ':' ' ')"; \
 	   done; \
