@@ -1834,8 +1834,7 @@ K      g   sigma  OFFSET  Cells    Measured  Closed form  Standard error
 7      2   0.7    2.0     98,304   0.02362   0.02394      0.00048
 =====  ==  =====  ======  =======  ========  ===========  ==============
 
-Every point falls within three standard errors. The chained cases have not
-yet run, because the testbench and the RTL are not yet merged.
+Every point falls within three standard errors.
 
 10.10 Rate
 ----------

@@ -61,5 +61,5 @@ coverage-cmap-report:
 
 CMAP_COV_REPORT = $(PYTHON) $(COV_DIR)/cov_report.py --out $(CMAP_COV_OUT)/report --tool $(COV_TOOL) \
                   --min $(COV_MIN) --exclusions $(CMAP_COV_EXCLUDE) --plan $(COV_PLAN) \
-                  --rtl rtl/cmap/ --cover-module cmap_grp_chk --plan-prefix c_cmap_ \
+                  --rtl rtl/cmap/ --cover-module cmap_grp_chk,cmap_map_cov --plan-prefix c_cmap_ \
                   --plan-section "10.5 Cover points" $(CMAP_COV_OUT)/runs/*.dat

@@ -157,6 +157,7 @@ def main():
     parser.add_argument("--min", type=float, default=90.0)
     parser.add_argument("--tool", default="verilator_coverage")
     parser.add_argument("--rtl", default=RTL_PREFIX)
+    # one module or a comma list
     parser.add_argument("--cover-module", default=COVER_MODULE)
     parser.add_argument("--plan-prefix", default=PLAN_PREFIX)
     parser.add_argument("--plan-skip")
@@ -260,7 +261,8 @@ def main():
     # cover points per run and instance
     if args.plan:
         # a build with other parameters gives the module a suffixed name
-        page = re.compile(rf"v_user/{re.escape(args.cover_module)}(__P\w+)?")
+        modules = "|".join(re.escape(name) for name in args.cover_module.split(","))
+        page = re.compile(rf"v_user/({modules})(__P\w+)?")
         hits = collections.defaultdict(set)
         known = set()
         for path in args.runs:

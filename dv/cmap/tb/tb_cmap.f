@@ -9,5 +9,6 @@ dv/cmap/tb/tb_cmap.sv
 dv/cmap/checkers/cmap_axi_chk.sv
 dv/cmap/checkers/cmap_grp_chk.sv
 dv/cmap/checkers/cmap_bind.sv
+dv/cmap/checkers/cmap_map_cov.sv
 -f dv/checkers/checkers.f
 -f dv/cmap/checkers/checkers.f

@@ -260,16 +260,16 @@ the make target that measured it.
 |---|---|---|---|
 | Chained cases `pk_cfar` to `pk_cmap` to the memory model, every map return, decision, record, counter and memory word against the model | all pass | [CMAPTEST] | `make test-cmap` |
 | Unit tests of the AXI engine, the row update and the register unit | all pass | all pass, both simulators | `make test-cmap-units` |
-| Every group of a steady rotation mapped once learned, memory latency 1,000 cycles with random ready, bin steps of one and two | all mapped | 32 of 32 at L = 64 every 2,000 cycles, 16 of 16 at L = 4,096 every 40,000 cycles, at both steps | `make perf-cmap` |
+| Every group of a steady rotation mapped once learned, memory latency 1,000 cycles with random ready, bin steps of one and two, Verilator | all mapped | 32 of 32 at L = 64 every 2,000 cycles, 16 of 16 at L = 4,096 every 40,000 cycles, at both steps | `make perf-cmap` |
 | Back-to-back groups at L = 64 against the same memory | reported | 25 of 32 unmapped at a step of one, 27 of 32 at two | `make perf-cmap` |
 | Map-only false alarms in the model after convergence, RS = 0, against the closed form | within 3 standard errors | 0.02563 against 0.02569 (K = 3), 0.01930 against 0.01918 (K = 0), 0.02362 against 0.02394 (K = 7), each within one standard error | `make stats-cmap` |
 | AXI rules of the master, valid held, burst form, WLAST, outstanding bounds | proved | unbounded by induction at full size | `make formal-cmap` |
 | Return exactly 6 cycles after every tap beat, valid for a whole group | proved | unbounded by induction | `make formal-cmap` |
 | No row read while a write of it is unanswered, buffer and accumulator ownership | proved | bounded at depth 24 on the whole block | `make formal-cmap` |
 | Line and branch coverage of rtl/cmap/ | 90% | [CMAPCOV] | `make coverage-cmap` |
-| Mutant rows of the clutter map, 30 deliberate test bugs (M80 to M112, three retired) | all killed, at most 2 waived in the whole table | [CMAPMUT] | `make mutants` |
+| Mutant rows of the clutter map, 30 deliberate test bugs (M80 to M112, three retired) | all killed, at most 2 waived in the whole table | 28 killed, 2 waived with their reasons (M81, M91), 0 survived | `make mutants` |
 | Synthesis, slow corner, 12.5 ns | no negative slack | +0.338 ns, 22,245 cells with 9 SRAM macros | `make synth-cmap` |
-| Layout of the whole block with the kit's Liberty files, slow and fast corners, every port with a minimum and a maximum delay | routed, no DRC, no negative slack | 32,199 cells on 2000 x 1800 um, setup +1.783 and +4.510 ns, hold +0.583 and +0.082 ns, no DRC, every net routed | `make pnr-cmap` |
+| Layout of the whole block with the kit's Liberty files, slow and fast corners, every port with a minimum and a maximum delay | routed, no DRC, no negative slack | 32,363 cells on 2000 x 1800 um, setup +1.679 and +4.469 ns, hold +0.525 and +0.063 ns, no DRC, every net routed | `make pnr-cmap` |
 | Routed netlist against its RTL, no unknown value in its reference | equal, none | equal, none | `make pnr-cmap` |
 | Synthesized netlist on `cmap_land_point` from X beside the RTL, control outputs known after reset | passes | passes, 96 groups mapped | `make gate-cmap` |
 
@@ -282,6 +282,8 @@ the make target that measured it.
 | Row reads and row writes go one row at a time | With a slow memory, updates queue, accumulators stay held and groups go unaccumulated. Each is counted (CNT_ACC_HELD), and the rate target is met at the radar's repetition intervals. |
 | The count table and each accumulator sit in 1024 x 64 macros | The RAM wrapper tiles in 64-bit columns, so most of those bits are unused. |
 | Which count a visit takes can differ by a cycle from the model when a write error response and the visit's start land within a couple of cycles of each other | No case places the two that close. |
+| Mutant rows M81 and M91 are waived | M81 changes only which free buffer a new visit takes first, which the interface specification leaves free, so no port shows it. M91 sets an entry of the buffer index space that no visit, row engine or slot ever holds. That is argued from the RTL and not proved with a miter. |
+| After its stimulus the chained testbench waits for the memory to go quiet under the run's overall cycle limit, not the lane watchdog | A fault that keeps the memory busy runs to that limit (40 million cycles by default, lowered per mutant row with `CMAP_MAX_CYCLES`). |
 | Resets in mid-burst are placed on a few memory seeds | The case items reset after a chosen W beat or AW handshake. A seeded sweep of slow-memory resets has not been run. |
 
 ## Documents
