@@ -1081,6 +1081,34 @@ c_plx_queue_drop               plx_close_queue_full    Close dropped at a full
                                                        close queue
 =============================  ======================  ===========================
 
+A plot whose live boundary follows it with no run or new cut between them
+is taken with that boundary, and its component is sealed until the next
+item. Four named cases drive these items, as given in the table below, and
+run in ``make test-plx`` on both simulators. ``plx_seal_walk`` also runs in
+the reset runs, with the reset 30 cycles after the summary of the sweep
+whose pass walks the list.
+
+======================  ============================  ================================
+Case                    Stimulus                      Expected
+======================  ============================  ================================
+plx_seal_ageout         A split pair above a lone     The age-out close leaves before
+                        plot, the lower one of the    the close by age at 100 and the
+                        pair ageing out on arrival    close by azimuth split at 300
+                        with its boundary             (Section 4.5, rule 2)
+plx_seal_pass_end       A pair whose upper plot ages  The boundary is discarded, so a
+                        out behind the lower one at   shallow run over both is not
+                        the end of a pass, then       cut, and both flushes complete
+                        flushes of a list of one
+                        plot and of an empty list
+plx_seal_walk           Eight plots with boundaries   Closes in stream order, and the
+                        that age out on arrival,      boundary between the two
+                        close by age or are           survivors stays live
+                        extended in one pass
+plx_seal_new_cut        A valley cut in the run       The plot joins the lower run,
+                        below a plot, inside the      and the run between the cuts
+                        plot's interval               starts a plot
+======================  ============================  ================================
+
 9.4 Report path and handshakes
 ------------------------------
 
@@ -1306,6 +1334,12 @@ The close in cycle 4 takes the freed entry and is reported with FLUSHED. The
 testbench checks that the FLUSH write has its access cycle 0, 1 or 2 cycles
 after an ``m_axis_tlast`` beat. The cover point ``c_plx_close_at_free`` is
 hit by a close, queued or dropped, in the cycle of the free.
+
+``plx_flush_many_at_free`` flushes four plots in the same arrangement, from
+cycle 3. The RTL drops the first, queues the second in the freed entry with
+a lost count of 1 and drops the last two, as Section 7.2 gives. The model
+closes a flush at once and drops all four, so the case is a known failure
+until the model can free an entry inside a flush.
 
 9.8 Report path, capacity and input timing
 ------------------------------------------

@@ -71,6 +71,11 @@ SEEDS = {
     "plx_close_before_free": 7145,
     "plx_close_at_free":    7146,
     "plx_close_after_free": 7147,
+    "plx_seal_ageout":      7148,
+    "plx_seal_pass_end":    7149,
+    "plx_seal_walk":        7150,
+    "plx_seal_new_cut":     7151,
+    "plx_flush_many_at_free": 7152,
 }
 
 # Review rows that each scene covers
@@ -1331,7 +1336,7 @@ def plx_count_read(seed=SEEDS["plx_count_read"]):
                     params=params)
 
 
-def close_free(name, seed, offset, plot_max=8):
+def close_free(name, seed, offset, plot_max=8, opened=1):
     """A flushed close one cycle before, in or one cycle after a queue entry is freed.
 
     With the sink stalled, PLOT_MAX + REPORT_HELD closes fill the report
@@ -1346,7 +1351,7 @@ def close_free(name, seed, offset, plot_max=8):
     lead_in(build)
     stall = len(build.records)
     queue_sweeps(build, plot_max + REPORT_HELD, 100)
-    build.sweep(spots([600])).advance(16)
+    build.sweep(spots(range(600, 600 + 10 * opened, 10))).advance(16)
     flush = len(build.records)
     build.sweep(spots([700])).advance(16)
     records = pace(build.records, gap=DRAIN_GAP)
@@ -1377,8 +1382,133 @@ def plx_close_after_free(seed=SEEDS["plx_close_after_free"]):
     return close_free("plx_close_after_free", seed, 1)
 
 
+def plx_flush_many_at_free(seed=SEEDS["plx_flush_many_at_free"]):
+    """Four plots flushed from the cycle in which a full queue frees its head.
+
+    The closes fall in cycles 3 to 6 after the tlast beat, so the first is
+    dropped, the second takes the freed entry and the last two are dropped.
+    The model closes a flush at once and frees the entry after it, so it
+    drops all four.
+    """
+    return close_free("plx_flush_many_at_free", seed, 0, opened=4)
+
+# -----------------------------------------------------------------------------
+# Plots taken with their live boundary
+# -----------------------------------------------------------------------------
+SPLIT_PAIR = (9.0, 8.0, 6.5, 9.0, 9.0, 8.0, 8.0)
+
+
+def plx_seal_ageout(seed=SEEDS["plx_seal_ageout"]):
+    """A plot that ages out with its live boundary ends the component below it.
+
+    Valleys split two runs into pairs of plots with a boundary between each
+    pair, and a plot with no boundary lies below each pair. The lower plot of
+    each pair misses a sweep, and three sweeps later it ages out on arrival
+    while its boundary ends the component below. That component closes by
+    ageing at 100 and by azimuth split at 300, and both closes follow the
+    age-out close.
+    """
+    build = StreamBuilder(seq=0x3100, azimuth=0x2800, cells=512)
+    lead_in(build)
+    pair_low = cells(100, SPLIT_PAIR) + cells(300, SPLIT_PAIR)
+    upper = cells(103, SPLIT_PAIR[3:]) + cells(303, SPLIT_PAIR[3:])
+    build.sweep(sorted(cells(50, (3.0, 3.0)) + cells(250, (9.0, 9.0)) + pair_low)).advance(16)
+    build.sweep(sorted(cells(50, (3.0, 3.0)) + cells(250, (6.5, 6.5)) + upper)).advance(16)
+    build.sweep(sorted(cells(250, (9.0, 9.0)) + upper), skip=2).advance(16)
+    empties(build, 4, 16)
+    return PlxScene("plx_seal_ageout", seed, build.records,
+                    settings(GAP_R=1, SPLIT_DROP=q610(2.0), GAP_AZ=2))
+
+
+def plx_seal_pass_end(seed=SEEDS["plx_seal_pass_end"]):
+    """A component taken with its boundary ends the pass, then two flushes.
+
+    The upper plot of a split pair ages out behind the lower one, which is
+    extended and taken with its boundary, so the pass ends on both. The
+    boundary has no plot above it any more, so a shallow run over both
+    cells is not cut in the next sweep. FLUSH is then written during a pass
+    that writes a list of one plot, and during a pass that empties the list.
+    """
+    build = StreamBuilder(seq=0x3200, azimuth=0x2900, cells=512)
+    lead_in(build)
+    build.sweep(cells(100, SPLIT_PAIR)).advance(16)
+    build.sweep(cells(100, (9.0, 9.0, 9.0))).advance(16)
+    build.sweep(cells(100, (9.0, 9.0, 9.0)), skip=2).advance(16)
+    build.sweep(cells(100, (9.0, 8.0, 8.0, 9.0, 9.0))).advance(16)
+    one_plot = len(build.records) + 3
+    build.sweep(cells(100, (9.0, 9.0, 9.0))).advance(16)
+    build.sweep(spots([200])).advance(16)
+    emptied = len(build.records)
+    build.sweep([], skip=3).advance(16)
+    after = len(build.records)
+    build.sweep(spots([200])).advance(16)
+    empties(build, 4, 16)
+    records = pace(build.records)
+    flush = regs.CTRL_ENABLE | regs.CTRL_FLUSH
+    events = [write_between(records, one_plot, "CTRL", flush)]
+    at = records[emptied].cycle + SWEEP_START_LAG + 1 - ACCESS_LAG
+    events.append((after, RaceAnchor("c%d" % at), "CTRL", flush))
+    return PlxScene("plx_seal_pass_end", seed, records,
+                    settings(GAP_R=1, SPLIT_DROP=q610(2.0), GAP_AZ=2), events=events)
+
+
+def plx_seal_walk(seed=SEEDS["plx_seal_walk"]):
+    """Eight split plots whose boundaries are taken with them, ageing apart.
+
+    The plots meet the pass as a chain of items with boundaries, in which
+    some age out on arrival behind a sealed component, some close by ageing
+    at their finish and some are extended. The boundary between the two
+    survivors stays live and cuts a flat run over both, and a flush follows
+    a pass over the two.
+    """
+    build = StreamBuilder(seq=0x3300, azimuth=0x2A00, cells=512)
+    lead_in(build)
+    profile = (3.0, 6.0, 6.0, 3.0)
+
+    def plots(which):
+        return [cell for k in which for cell in cells(100 + 4 * k, profile)]
+
+    build.sweep(plots(range(8))).advance(16)
+    build.sweep(plots((0, 2, 4, 6))).advance(16)
+    build.sweep(plots((0, 4))).advance(16)
+    build.sweep(plots((4,)), skip=1).advance(16)
+    following = len(build.records)
+    build.sweep(cells(100, (6.0,) * 20)).advance(16)
+    flushed = len(build.records) + 20
+    build.sweep(cells(100, (6.0,) * 20)).advance(16)
+    empties(build, 4, 16)
+    records = pace(build.records)
+
+    # The next sweep follows the walk's summary back to back, so that the
+    # reset of the reset runs, at its fifth record, falls in the pass.
+    for position in range(following, flushed):
+        records[position].cycle = records[position - 1].cycle + BEATS
+    events = [write_between(records, flushed, "CTRL", regs.CTRL_ENABLE | regs.CTRL_FLUSH)]
+    return PlxScene("plx_seal_walk", seed, records,
+                    settings(GAP_R=1, SPLIT_DROP=q610(2.0), GAP_AZ=2), events=events,
+                    params={"reset_at": following + 4})
+
+
+def plx_seal_new_cut(seed=SEEDS["plx_seal_new_cut"]):
+    """A new valley cut between a plot and its live boundary.
+
+    The run that starts below the plot is cut at a valley inside the plot's
+    interval, and the next run ends at the plot's boundary. The plot joins
+    the lower run before the new cut ends its component, so it is not taken
+    with its boundary, and the run between the cuts starts a plot of its own.
+    """
+    build = StreamBuilder(seq=0x3400, azimuth=0x2B00, cells=512)
+    lead_in(build)
+    build.sweep(cells(102, (9.0, 9.0, 8.0, 7.0, 6.5, 9.0, 9.0, 8.0, 8.0))).advance(16)
+    build.sweep(cells(100, (9.0, 8.0, 7.0, 6.5, 9.0, 9.0, 8.0, 9.0, 9.0, 8.0, 8.0))).advance(16)
+    build.sweep(cells(100, (9.0, 9.0, 9.0, 9.0))).advance(16)
+    empties(build, 4, 16)
+    return PlxScene("plx_seal_new_cut", seed, build.records,
+                    settings(GAP_R=1, SPLIT_DROP=q610(2.0), GAP_AZ=2))
+
+
 # Named cases that fail on the RTL run in test-plx alone until they pass,
 # because coverage-plx fails on any failing run.
-FAILING = ()
+FAILING = ("plx_flush_many_at_free",)
 
 SCENES = {name: globals()[name] for name in SEEDS}
