@@ -146,7 +146,9 @@ as a whole, were reviewed again in the same way. Rows X7 to X18 give the
 result, and the specification and design description apply their fixes.
 The cases named for them are planned and have not yet run. Rows X19 to X21
 are gaps in the specification that were found when random scenes were
-written from it, and the specification now settles each.
+written from it, and the specification now settles each. Rows X22 and X23
+give the review of the association's rework, in which the walk and the
+flush take one cycle per plot.
 
 .. list-table::
    :header-rows: 1
@@ -402,6 +404,55 @@ written from it, and the specification now settles each.
        the cycle in which ``s_axis_tready`` falls (Section 3.5).
      - ``plx_spec_input_full``. The pass bound is measured, not checked by
        a target (Papakura-CFAR Test Plan, Section 9.7)
+   * - X22
+     - PLOT_MAX 8, sink stalled, report path holding two plots, close queue
+       full and four plots open. The sink is released, and FLUSH is written
+       so that the flush closes its plots in cycles 1 to 4 after the
+       ``m_axis_tlast`` beat of the held record. Every close is dropped.
+       The report path's id return waits while the pass returns the id of
+       a dropped close in every cycle, as the design description allows,
+       so the head entry is not freed at the end of cycle 3. With the write
+       two cycles later the closes fall in cycles 3 to 6, and the one in
+       cycle 4 takes the freed entry. Section 7.2 of the interface
+       specification leaves out the first arrangement (a pass that returns
+       an id in cycle 2) without giving its outcome, so the lost counts of
+       a flush that starts within two cycles of a record's end cannot be
+       predicted. The model closes a flush at once, so it cannot check the
+       second arrangement either.
+     - Low
+     - Open. Section 7.2 must state when the entry is freed while the pass
+       returns ids in consecutive cycles, or the id pool must take the
+       report path's return ahead of its spill so that the free keeps
+       cycle 3. The model needs a queue free between two closes of one
+       flush.
+     - ``plx_flush_many_at_free``, a known failure of the model. The first
+       arrangement was run once for this review at PLOT_MAX 8 and was not
+       kept, because the specification gives no outcome to check
+   * - X23
+     - None shown for the rework. The cases worked through were a FLUSH at
+       the end of a pass, a flush of a list of one plot written in the
+       pass's last cycle, a flush of an emptied list, a component taken
+       with its boundary at the end of a pass with the plot above ageing
+       out behind it, age-outs on arrival behind a sealed component and in
+       front of a component that then closes by age or by azimuth split, a
+       new valley cut between a plot and its boundary, a walk of eight
+       plots with boundaries that age apart, a full close queue during a
+       flush (X22), resets 21 to 39 cycles after the summary of the sweep
+       whose pass walks the list, and the input hold. The hold of
+       2 PLOT_MAX + 32 cycles gives at most 29, 57, 89 and 537 records of
+       ``pk_cfar`` at PLOT_MAX 16, 128, 256 and 2,048 against depths of
+       32, 64, 128 and 1,024. A walk below the first run of a sweep can
+       follow a full walk at the end of the previous pass with no flush
+       between them, which holds the FIFO for about as long and is covered
+       by the same count.
+     - None
+     - None needed
+     - ``plx_seal_ageout``, ``plx_seal_pass_end``, ``plx_seal_walk`` (also
+       in the reset runs, 30 cycles after that summary) and
+       ``plx_seal_new_cut`` on both simulators, the other reset points once
+       on Verilator, and the walk case of ``make perf-plx`` at PLOT_MAX 128
+       and 256 on Verilator, whose holds of 272 and 528 cycles are within
+       the limits of 288 and 544
 
 The review also noted that a plot closed by azimuth split keeps the sweeps
 from its valley up to the sweep before the rise, which biases its centroids
