@@ -160,9 +160,9 @@ stated. Each names the make target that measured it.
 
 | Item | Target | Result | Make target |
 |---|---|---|---|
-| Plot records of every case, bit for bit against the model, both simulators | all pass | 204 of 204 runs | `make test-plx` |
+| Plot records of every case, bit for bit against the model, both simulators | all pass | [PLXTEST] | `make test-plx` |
 | Unit tests of the input, run, association, report and register units | all pass | all pass | `make test-plx-units` |
-| Random scenes, 40 further seeds of each of the six themes, Verilator | all pass | [SOAK] | `make plx-soak PLX_SOAK_SEEDS=40 PLX_SIMS=verilator` |
+| Random scenes, 40 further seeds of each of the six themes, Verilator | all pass | 240 of 240 runs | `make plx-soak PLX_SOAK_SEEDS=40 PLX_SIMS=verilator` |
 | Chained scenes behind `pk_cfar` with random sink backpressure, ten scenes and one run with the link held | all pass | all pass | `make test-plx` |
 | Flush of PLOT_MAX open plots | at most PLOT_MAX cycles | 128 cycles at PLOT_MAX = 128, 256 at 256 | `make perf-plx` |
 | Walk of PLOT_MAX open plots, each with a live boundary above it | one cycle per plot | 142 cycles for 128 plots, 270 for 256, with the pass pipeline | `make perf-plx` |
@@ -216,6 +216,8 @@ reductions and time.
 | A pass and the flush after it can last longer than the detector's sweep at L = 4,096 | A pass lasts as long as the detector takes to send the sweep's records, so a flush after it delays the next sweep by up to 177 cycles. The backlog drains within the next pass (`make perf-plx`). |
 | The input hold margin is 16 cycles at both sizes (528 of 544, 272 of 288) | The walk case with a live boundary above every plot is the worst measured. The FIFO depth is the specification's. |
 | CNT_REPORTED is raced only in its increment cycle and 3 cycles later, and CNT_DROPPED, CNT_REJECTED and CNT_PLOT_FULL reads are not raced | The cases place reads against CNT_RECORDS, CNT_INPUT_ERR and CNT_SWEEPS on both sides of the increment. The CNT_PLOT_FULL cycle in the interface specification was read from a probe run, not a committed case. |
+| `plx_flush_many_at_free` fails on both simulators and is listed in dv/plx/known_failures.txt | A flush of four plots into a full close queue whose head is freed between its closes. The RTL follows the interface specification (Section 7.2), and the model closes a flush all at once, so it cannot place a queue free inside a flush. A flush whose first closes fall before the free loses all of them, which the specification does not state (review row X22). |
+| `plx_reset_midsweep` runs as a plain case without its reset | It is not among the reset runs of `make test-plx`, so review rows X6 and X18 are covered by the other reset runs alone. |
 | Chained runs with the link held are not part of `make coverage-plx` | The coverage run takes the chained cases with the link free. A summary merged at the very end of a scan, which leaves the last sweep to the 65,536-cycle stall rule, is not reached by the chain. |
 | Two plots within GAP_R of each other merge one sweep late when only a run that starts after the upper plot bridges them | The association forms components in stream order, as the interface specification states. It happens only after GAP_R is raised or a boundary is discarded. |
 
