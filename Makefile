@@ -55,7 +55,7 @@ include dv/coverage/cmap_coverage.mk
 # goals in order, so the longest proof and the builds that the Verilator runs
 # wait on go first, and the mutant rows fill the cores behind them. Each
 # target's output is printed whole when it ends, and every run keeps its log.
-CHECK_TARGETS := formal test coverage coverage-plx mutants lint elab
+CHECK_TARGETS := formal test coverage coverage-plx coverage-cmap mutants lint elab
 CHECK_EARLY    = $(TB_VL_BINS) $(COV_OUT)/vl1/Vtb $(COV_OUT)/vl4/Vtb
 CHECK_DIR     := $(BUILD_DIR)/check
 

@@ -1826,29 +1826,29 @@ fails counts for no coverage, and any failed run fails the target. The
 figures measured over its 42 runs, all of which pass, are given in the
 table below. No exclusion is listed.
 
-=============  ==============  ==============
-Unit           Lines           Branches
-=============  ==============  ==============
-pk_cmap        21/21   100.0%  22/22   100.0%
-pk_cmap_axi    182/182 100.0%  60/60   100.0%
-pk_cmap_cell   141/141 100.0%  48/48   100.0%
-pk_cmap_cnt    17/17   100.0%  10/10   100.0%
-pk_cmap_csr    141/141 100.0%  24/24   100.0%
-pk_cmap_div    40/40   100.0%  14/14   100.0%
-pk_cmap_slot   126/126 100.0%  41/42    97.6%
-pk_cmap_upd    89/89   100.0%  34/34   100.0%
-pk_cmap_vis    313/324  96.6%  111/116  95.7%
-Total          1070/1081 99.0% 364/370  98.4%
-=============  ==============  ==============
+=============  ===============  ==============
+Unit           Lines            Branches
+=============  ===============  ==============
+pk_cmap        21/21    100.0%  22/22   100.0%
+pk_cmap_axi    182/182  100.0%  60/60   100.0%
+pk_cmap_buf    119/126   94.4%  48/52    92.3%
+pk_cmap_cell   141/141  100.0%  48/48   100.0%
+pk_cmap_cnt    17/17    100.0%  10/10   100.0%
+pk_cmap_csr    141/141  100.0%  24/24   100.0%
+pk_cmap_div    40/40    100.0%  14/14   100.0%
+pk_cmap_slot   125/126   99.2%  40/42    95.2%
+pk_cmap_upd    89/89    100.0%  34/34   100.0%
+pk_cmap_vis    199/203   98.0%  63/64    98.4%
+Total          1074/1086 98.9%  363/370  98.1%
+=============  ===============  ==============
 
-The lines left in the visit unit are reachable. They are a CLEAR while a
-group is open, a visit that links a buffer already holding its row, and the
-row engine losing its request while it looks up a count or waits to issue
-the read. Every cover point of Section 10.5 is hit by its case except
-c_cmap_map_used, which is in no checker of ``pk_cmap`` because the MAP bit
-is set in the detector. The target therefore still fails and is not part
-of ``make check``. It took 230 seconds with three jobs on a shared machine,
-without its builds.
+The lines left in the visit and buffer units are reachable. They are a CLEAR
+while a group is open, a visit that links a buffer already holding its row,
+and the row engine losing its request while it looks up a count or waits to
+issue the read. Every cover point of Section 10.5 is hit by its case. The
+cover of a decision that takes the map threshold (c_cmap_map_used) sits in
+``cmap_map_cov``, bound beside the detector's threshold unit in the chained
+testbench, because the MAP bit is set in the detector.
 
 10.9 Statistics
 ---------------

@@ -268,7 +268,8 @@ the make target that measured it.
 | AXI rules of the master, valid held, burst form, WLAST, outstanding bounds | proved | unbounded by induction at full size | `make formal-cmap` |
 | Return exactly 6 cycles after every tap beat, valid for a whole group | proved | unbounded by induction | `make formal-cmap` |
 | No row read while a write of it is unanswered, buffer and accumulator ownership | proved | bounded at depth 24 on the whole block | `make formal-cmap` |
-| Line and branch coverage of rtl/cmap/ | 90% | [CMAPCOV] | `make coverage-cmap` |
+| Line and branch coverage of rtl/cmap/ | 90% | 98.9% and 98.1%, with no exclusion | `make coverage-cmap` |
+| Test-plan cover points of the clutter map | all hit | 16 of 16 | `make coverage-cmap` |
 | Mutant rows of the clutter map, 30 deliberate test bugs (M80 to M112, three retired) | all killed, at most 2 waived in the whole table | 28 killed, 2 waived with their reasons (M81, M91), 0 survived | `make mutants` |
 | Synthesis, slow corner, 12.5 ns | no negative slack | +0.338 ns, 22,245 cells with 9 SRAM macros | `make synth-cmap` |
 | Layout of the whole block with the kit's Liberty files, slow and fast corners, every port with a minimum and a maximum delay | routed, no DRC, no negative slack | 32,363 cells on 2000 x 1800 um, setup +1.679 and +4.469 ns, hold +0.525 and +0.063 ns, no DRC, every net routed | `make pnr-cmap` |
