@@ -776,15 +776,15 @@ keep the reductions of their PLOT_MAX = 4 tasks.
 The cover task ``plx-plan-cover`` reaches the steps given in the table
 below, counted from reset, with the same harness.
 
-=================  ====  =====================================================
-Cover              Step  Event
-=================  ====  =====================================================
-c_drop             42    A close dropped at a full queue
-c_merge_full       44    A merge that frees an id with PLOT_MAX plots open
-                         and the queue full
-c_merge_room       47    A new plot on the id that such a merge freed, with
-                         the queue still full
-=================  ====  =====================================================
+==================  ====  =====================================================
+Cover               Step  Event
+==================  ====  =====================================================
+``c_drop``          42    A close dropped at a full queue
+``c_merge_full``    44    A merge that frees an id with PLOT_MAX plots open
+                          and the queue full
+``c_merge_room``    47    A new plot on the id that such a merge freed, with
+                          the queue still full
+==================  ====  =====================================================
 
 The plan is one slice of the inputs and not a proof for every order of
 items. Without the plan, in the budget harness, the same three covers were
