@@ -160,7 +160,7 @@ stated. Each names the make target that measured it.
 
 | Item | Target | Result | Make target |
 |---|---|---|---|
-| Plot records of every case, bit for bit against the model, both simulators | all pass | [PLXTEST] | `make test-plx` |
+| Plot records of every case, bit for bit against the model, both simulators | all pass | 214 of 216 runs, the other two the listed known failure `plx_flush_many_at_free` on each simulator | `make test-plx` |
 | Unit tests of the input, run, association, report and register units | all pass | all pass | `make test-plx-units` |
 | Random scenes, 40 further seeds of each of the six themes, Verilator | all pass | 240 of 240 runs | `make plx-soak PLX_SOAK_SEEDS=40 PLX_SIMS=verilator` |
 | Chained scenes behind `pk_cfar` with random sink backpressure, ten scenes and one run with the link held | all pass | all pass | `make test-plx` |
@@ -170,7 +170,7 @@ stated. Each names the make target that measured it.
 | Input FIFO peak and `s_axis_tready` low cycles | tready never falls | 3 of 64 entries (128), 15 of 128 (256), 0 cycles | `make perf-plx` |
 | Worst pass at L = 64 against the sweep time | within 589 cycles | 516 cycles, 529 with the flush after it | `make perf-plx` |
 | Line and branch coverage of rtl/plx/ | 90% | 99.9% and 97.7% | `make coverage-plx` |
-| Test-plan cover points of the plot extractor | all hit | [PLXCOV] | `make coverage-plx` |
+| Test-plan cover points of the plot extractor | all hit | 56 of 56 | `make coverage-plx` |
 | Association sequencing, close port and id pool | proved | unbounded by PDR at PLOT_MAX = 4 and 8, with the data comparisons of the pass left free | `make formal-plx` |
 | Ids never lost or duplicated, lists sorted and disjoint | proved | id pool unbounded at PLOT_MAX = 4, list reader unbounded at PLOT_MAX = 8; the whole association bounded at depth 32 and 31 (PLOT_MAX = 4), 23 and 22 (PLOT_MAX = 8), and at depth 48 (PLOT_MAX = 2) on a three-pass plan that reaches the first drop at a full close queue (step 42) and a merge that frees room (steps 44 and 47) | `make formal-plx` |
 | Every accepted detection in exactly one plot or one counted drop | proved | input records and FIFO, run unit and report unit unbounded, sweep membership and the association's share bounded at depth 20 | `make formal-plx` |
@@ -260,7 +260,7 @@ the make target that measured it.
 
 | Item | Target | Result | Make target |
 |---|---|---|---|
-| Chained cases `pk_cfar` to `pk_cmap` to the memory model, every map return, decision, record, counter and memory word against the model | all pass | [CMAPTEST] | `make test-cmap` |
+| Chained cases `pk_cfar` to `pk_cmap` to the memory model, every map return, decision, record, counter and memory word against the model | all pass | 66 of 66 runs with every bound checker: on each simulator 29 cases, two of them again with `pk_plx` behind, and the memory model's two self-tests | `make test-cmap` |
 | Unit tests of the AXI engine, the row update and the register unit | all pass | all pass, both simulators | `make test-cmap-units` |
 | Every group of a steady rotation mapped once learned, memory latency 1,000 cycles with random ready, bin steps of one and two, Verilator | all mapped | 32 of 32 at L = 64 every 2,000 cycles, 16 of 16 at L = 4,096 every 40,000 cycles, at both steps | `make perf-cmap` |
 | Back-to-back groups at L = 64 against the same memory | reported | 25 of 32 unmapped at a step of one, 27 of 32 at two | `make perf-cmap` |
@@ -316,13 +316,20 @@ detector's timing measurement, the coverage of each block, the formal proofs
 and the mutant table. The stages run side by side on `nproc` cores and share
 their job slots, and every run keeps its log under build/. `make elab` also
 fails on any read that can pass the end of an array. `.ci/run` installs what
-these need and calls `make check`. [CHECKTIME]
+these need and calls `make check`. The last full run of `.ci/run` on a clean clone with an empty HOME took
+49 minutes on 8 cores and passed 7 of its 8 stages. The detector's coverage
+stage failed because its test-plan reader took three formal cover names of
+the plot extractor for detector cover points. Those names are now quoted in
+the test plan, and the coverage report on the runs of that check then
+passes (99.9% lines, 99.8% branches, 96 of 96 points). The stage was not run
+again on its own.
 
 A plot extractor or clutter map case that fails would be listed in
 dv/plx/known_failures.txt or dv/cmap/known_failures.txt with its reason,
-and `make test-plx` or `make test-cmap` reports it without failing. Both
-lists are empty, and each target fails on a listed case that passes as on an
-unlisted case that fails.
+and `make test-plx` or `make test-cmap` reports it without failing. The
+plot extractor's list holds `plx_flush_many_at_free` and the clutter map's
+is empty. Each target fails on a listed case that passes as on an unlisted
+case that fails.
 
 `scripts/mutants.py run -j N` runs N mutant rows at a time. A row that does
 not build, whose line is gone, or whose test passes the wall-clock limit
