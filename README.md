@@ -227,7 +227,7 @@ reductions and time.
  pk_cfar tap_* --> pk_cmap_cell --> map_valid, map_threshold (to pk_cfar, 6 cycles after each tap beat)
                      |     ^   \--> [accumulator 0 | accumulator 1] --> pk_cmap_upd (with pk_cmap_div)
                      v     |                                                  |
-                  pk_cmap_vis, pk_cmap_slot, pk_cmap_cnt  [row buffer 0 | 1 | 2] <--> pk_cmap_axi --> m_axi_* (map memory)
+        pk_cmap_vis, pk_cmap_buf, pk_cmap_slot, pk_cmap_cnt  [row buffer 0 | 1 | 2] <--> pk_cmap_axi --> m_axi_* (map memory)
  APB4 <--> pk_cmap_csr (configuration, status, counters) --- to every unit ----------------------------------> irq
 ```
 
@@ -255,8 +255,12 @@ reductions and time.
 
 ### Measured results
 
-The figures below were measured on the clutter map's final RTL. Each names
-the make target that measured it.
+The figures below were measured on the clutter map's final RTL, except the
+rate measurement, which was run before three late changes meant to leave
+behaviour unchanged: explicit hold values in the AXI engine and the split of
+the visit unit, each proved equal to the old RTL by an equivalence check, and
+the bin match evaluated over the whole buffer index space, which was not.
+Each figure names the make target that measured it.
 
 | Item | Target | Result | Make target |
 |---|---|---|---|
