@@ -85,14 +85,17 @@ mean(S, j) = floor((S * R[j] + 2^19) / 2^20).
 ===========
 
 In ACOSD and ACCAD the test t_k is evaluated for every depth k from p_e to
-n-1, with the table entry of depth k from the row in use.
+n-1, with the table entry of depth k from the row in use. Each test compares
+X(k+1) with a reference formed from the j lowest levels. In forward
+censoring j = k, and in backward censoring j = p_e for every depth, so that
+interferers above X(p_e) cannot hide one another.
 
 =======  ===================================================================
 Mode     t_k
 =======  ===================================================================
-ACOSD    X(k+1) > X(k) + alpha_k
-ACCAD    D_k > 0 and D_k * D_k * 4096 > c_k * (k * S2(k) - S1(k) * S1(k)),
-         with D_k = k * X(k+1) - S1(k) as a signed integer
+ACOSD    X(k+1) > X(j) + alpha_k
+ACCAD    D_k > 0 and D_k * D_k * 4096 > c_k * (j * S2(j) - S1(j) * S1(j)),
+         with D_k = j * X(k+1) - S1(j) as a signed integer
 =======  ===================================================================
 
 The censoring depth d is chosen by the direction.
