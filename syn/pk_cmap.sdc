@@ -19,5 +19,11 @@ set_input_delay  -min $in_delay_min  -clock clk $data_inputs
 set_output_delay -max $out_delay_max -clock clk [all_outputs]
 set_output_delay -min $out_delay_min -clock clk [all_outputs]
 
-# asynchronous reset, released through the synchronizer
-set_false_path -from [get_ports rst_n]
+# reset synchronizer
+# The block's rst_n is asynchronous and is sampled by the first stage of the
+# synchronizer, so only the path into that stage is false. The synchronized
+# reset behind it is timed with its recovery and removal checks.
+set rst_sync_first [get_cells -quiet {u_rst_sync.rst_sync_q[0]*}]
+if {[llength $rst_sync_first] > 0} {
+    set_false_path -from [get_ports rst_n] -to $rst_sync_first
+}
