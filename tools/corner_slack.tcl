@@ -1,5 +1,5 @@
 # =============================================================================
-# corner_slack.tcl : laypnr setup and hold slack per corner
+# corner_slack.tcl : laypnr setup, hold and reset slack per corner
 # =============================================================================
 # Run as `laypnr -exit corner_slack.tcl` with CORNER_LOGS and CORNER_RESULTS
 # naming the flow's log and result folders of one layout, CORNER_OUT the file
@@ -68,16 +68,49 @@ read_db  [file join $results 6_final.odb]
 read_sdc [file join $results 6_final.sdc]
 read_spef [file join $results 6_final.spef]
 
+# The flow's constraints may carry a setting that leaves out recovery and
+# removal, so they are turned on after them.
+set ::sta_recovery_removal_checks_enabled 1
+
 set block [ord::get_db_block]
 set die   [$block getDieArea]
 set dbu   [$block getDbUnitsPerMicron]
 
 set channel [open $::env(CORNER_OUT) w]
-puts $channel [format "%-14s %.1f" die_width_um  [expr {[$die dx] / double($dbu)}]]
-puts $channel [format "%-14s %.1f" die_height_um [expr {[$die dy] / double($dbu)}]]
+puts $channel [format "%-20s %.1f" die_width_um  [expr {[$die dx] / double($dbu)}]]
+puts $channel [format "%-20s %.1f" die_height_um [expr {[$die dy] / double($dbu)}]]
 foreach corner $corners {
-    puts $channel [format "%-14s %.3f" setup_$corner [worst_slack -max -corner $corner]]
-    puts $channel [format "%-14s %.3f" hold_$corner  [worst_slack -min -corner $corner]]
+    puts $channel [format "%-20s %.3f" setup_$corner [worst_slack -max -corner $corner]]
+    puts $channel [format "%-20s %.3f" hold_$corner  [worst_slack -min -corner $corner]]
+}
+
+# -----------------------------------------------------------------------------
+# Reset recovery and removal at each corner
+# -----------------------------------------------------------------------------
+# These checks form the asynchronous path group. A layout without one fails,
+# because its reset would go untimed. Each check gives its least slack, the
+# number of pins it times and the pins of its worst path.
+if {![sta::is_path_group_name asynchronous]} {
+    puts stderr "corner_slack.tcl: no recovery or removal check in the design"
+    exit 1
+}
+foreach corner $corners {
+    foreach {check delay} {recovery max removal min} {
+        set ends [find_timing_paths -path_group asynchronous -path_delay $delay \
+                      -corner $corner -group_path_count 10000000 \
+                      -endpoint_path_count 1 -sort_by_slack]
+        if {[llength $ends] == 0} {
+            puts stderr "corner_slack.tcl: no $check check at the $corner corner"
+            exit 1
+        }
+        set worst [lindex $ends 0]
+        puts $channel [format "%-20s %.3f" ${check}_$corner [get_property $worst slack]]
+        puts $channel [format "%-20s %d" ${check}_pins_$corner [llength $ends]]
+        puts $channel [format "%-20s %s" ${check}_from_$corner \
+                           [get_full_name [get_property $worst startpoint]]]
+        puts $channel [format "%-20s %s" ${check}_to_$corner \
+                           [get_full_name [get_property $worst endpoint]]]
+    }
 }
 close $channel
 exit

@@ -2,8 +2,9 @@
 # =============================================================================
 # pnr_check.py : sign-off checks on the flow's layout metrics
 # =============================================================================
-"""Fail unless the layout is fully routed, clean, meets setup and hold, and
-has a minimum and a maximum delay on every port but the clock.
+"""Fail unless the layout is fully routed, clean, meets setup, hold, reset
+recovery and removal, and has a minimum and a maximum delay on every port but
+the clock.
 
 Usage: pnr_check.py LOGS CORNERS RESULTS, with CORNERS the file of
 corner_slack.tcl and RESULTS the folder of 6_final.v and 6_final.sdc.
@@ -16,6 +17,12 @@ from pathlib import Path
 
 PORT_DECL = re.compile(r"^\s*(input|output|inout)\s+(?:\[(\d+):(\d+)\]\s*)?([^;]+);")
 PORT_DELAY = re.compile(r"^set_(input|output)_delay\s.*-(min|max)\s.*\[get_ports \{([^}]*)\}\]")
+
+CHECKS = ("setup", "hold", "recovery", "removal")
+CORNERS = ("slow", "fast")
+CORNER_SLACKS = tuple(f"{check}_{corner}" for check in CHECKS for corner in CORNERS)
+RESET_PINS = tuple(f"{check}_pins_{corner}" for check in ("recovery", "removal")
+                   for corner in CORNERS)
 
 
 def load(logs, step):
@@ -32,10 +39,13 @@ def load_corners(path):
     value = {}
     for line in path.read_text().splitlines():
         words = line.split()
-        if len(words) == 2:
+        if len(words) != 2:
+            continue
+        try:
             value[words[0]] = float(words[1])
-    for key in ("die_width_um", "die_height_um", "setup_slow", "hold_slow",
-                "setup_fast", "hold_fast"):
+        except ValueError:
+            value[words[0]] = words[1]
+    for key in ("die_width_um", "die_height_um") + CORNER_SLACKS + RESET_PINS:
         if key not in value:
             sys.exit(f"{key} missing in {path}")
     return value
@@ -124,12 +134,20 @@ def main():
         faults.append(f"setup slack {value['setup_ws']:.3f} ns")
     if value["hold_ws"] < 0 or value["hold_count"] > 0:
         faults.append(f"hold slack {value['hold_ws']:.3f} ns")
-    for name in ("setup_slow", "hold_slow", "setup_fast", "hold_fast"):
+    for name in CORNER_SLACKS:
         if corner[name] < 0:
             faults.append(f"{name.replace('_', ' slack ')} {corner[name]:.3f} ns")
+    for name in RESET_PINS:
+        if corner[name] < 1:
+            faults.append(f"no {name.split('_')[0]} check at the {name.split('_')[2]} corner")
     ports, missing = unconstrained_ports(sys.argv[3])
     if missing:
         faults.append(f"{len(missing)} ports without both port delays ({' '.join(missing[:4])})")
+    # A layout whose later steps left out the reset checks was never repaired
+    # for them, whatever the corner timing finds.
+    if re.search(r"^set sta_recovery_removal_checks_enabled 0",
+                 (Path(sys.argv[3]) / "6_final.sdc").read_text(), re.MULTILINE):
+        faults.append("layout steps ran without recovery and removal checks")
 
     # The count holds no fill cells and no macros.
     cells = value["cells"]
@@ -137,6 +155,9 @@ def main():
           f"die {corner['die_width_um']:.0f} x {corner['die_height_um']:.0f} um  "
           f"setup slow {corner['setup_slow']:6.3f} fast {corner['setup_fast']:6.3f} ns  "
           f"hold slow {corner['hold_slow']:5.3f} fast {corner['hold_fast']:5.3f} ns  "
+          f"recovery slow {corner['recovery_slow']:6.3f} fast {corner['recovery_fast']:6.3f} ns  "
+          f"removal slow {corner['removal_slow']:5.3f} fast {corner['removal_fast']:5.3f} ns "
+          f"({corner['recovery_pins_slow']:.0f} pins)  "
           f"drc {value['drc']:.0f}  nets {value['routed'] + value['special']:.0f}/{value['nets']:.0f}  "
           f"ports {ports - len(missing)}/{ports}  "
           f"{'; '.join(faults) or 'clean'}")
