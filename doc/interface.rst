@@ -163,8 +163,8 @@ Integrated power clipped at 2^36 - 1           SATURATED flag
 
 A dropped sweep (overrun or disabled) ends like any other sweep, at its L-th
 sample, at a sample with ``tlast`` or at the next header, and a sample after
-that end has no open sweep. While ENABLE is clear every beat is accepted and
-dropped without counting,
+that end has no open sweep. A dropped sweep counts no length error. While
+ENABLE is clear every beat is accepted and dropped without counting,
 including the end of a run of samples past L. A dropped sweep (overrun or
 disabled) still consumes a trigger. A discarded group takes its flags with
 it, OVERRUN and a passed-on LONG included, while a commit tag passes to the
@@ -184,11 +184,13 @@ first header is accepted.
 ------------------
 
 The detector starts a sweep when a group is ready and the last decision of
-the previous sweep has appeared. It frees the group's bank after its last
-read of the sweep buffer, in the slot of cell L-1, so a new group can claim
-the bank before the last decision appears. It then gives the decisions of cells 0 to
-L-1 of the group in range order, exactly 8 cycles apart. Completed groups
-are detected in order. The sweep length may differ from group to group.
+the previous sweep has appeared, so a group that is ready by then starts its
+sweep in the cycle after that decision. It frees the group's bank after its
+last read of the sweep buffer, in the slot of cell L-1, so a new group can
+claim the bank before the last decision appears. It then gives the decisions
+of cells 0 to L-1 of the group in range order, exactly 8 cycles apart.
+Completed groups are detected in order. The sweep length may differ from
+group to group.
 
 Every decision appears a fixed number of cycles after its cell leaves the
 sweep buffer, in every mode, configuration and censoring depth. The figures
@@ -507,13 +509,17 @@ STATUS        6     Commit pending, a group carries the tag
 STATUS        7     HOLD in force
 ============  ====  =========================================================
 
+STATUS reports state for software and is not timed to the cycle.
+
 7.5 Shadow set and COMMIT
 -------------------------
 
 The shadow set is DET_CFG, INTEG, the twelve scalar constants and the four
 tables. Writing CTRL with COMMIT set requests a copy of the whole shadow set
 into the active set, so that every sweep uses a complete set and each group
-is detected with the constants that belong to its own M.
+is detected with the constants that belong to its own M. The detector is idle
+from the cycle after a sweep's last decision, and busy again from the cycle
+after the next sweep starts.
 
 * When the detector is idle, both banks are free and no group starts in the
   same cycle, the copy happens at once, at the end of the write cycle.
