@@ -406,6 +406,15 @@ A plot that closes while the queue is full is dropped, counted in
 CNT_DROPPED and raises IRQ_STATUS.DROPPED. Nothing in the pass waits for the
 sink.
 
+The report path takes a plot at the earliest in the fourth cycle after its
+close, 8 cycles after its previous take and, while it holds two plots, in
+cycle 2 after the ``m_axis_tlast`` beat that ends one of them. The entry is
+freed at the end of the cycle after the take at the earliest. Both can come
+later in cycles in which the pass reads or writes the plot storage or
+returns ids, so outside the arrangements of Section 7.2 a close into a full
+queue after that earliest free may either be dropped or take the freed
+entry.
+
 5.2 Qualification
 -----------------
 
