@@ -266,9 +266,10 @@ unmapped, and the following groups of the visit are mapped.
 
 A group is accumulated when it is accepted, it is not oversize, neither
 ``tap_short`` nor ``tap_lost`` is set, and its visit's accumulator is free
-at its first cell. Two accumulators alternate by visit. The accumulator of a
-visit is free once the update or drop of the visit two before has read it
-out, so a group that finds it still held is not accumulated and is counted.
+at its first cell. Two accumulators alternate by visit. An accumulator is
+held by the last visit that accumulated into it until that visit's update
+has read it out or the visit is dropped, so a group that finds it still held
+is not accumulated and is counted.
 Flagged groups are mapped as usual, because their returns are still useful,
 but they are not accumulated, because a short sweep's missing cells read as
 the floor code.
