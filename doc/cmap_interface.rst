@@ -398,7 +398,11 @@ two bins per group is therefore followed, and after a reversal the prefetch
 follows the new direction. The step is kept across CLEAR and geometry
 changes. The first accepted group after a geometry change does not change
 it, and the next change of bin is measured from that group's bin. A row of
-count 0 needs no read. A pending row is not fetched.
+count 0 needs no read. A pending row is not fetched. A prefetch that ends
+with an error is issued again while its visit runs, and each such read
+counts in CNT_READ_ERR. A prefetched row is dropped when no visit is open.
+Whether a prefetched row that the next visit does not take is still held
+for a later visit is free.
 
 When a visit starts in the prefetched bin and its row is complete, its
 groups are mapped from the first. Otherwise the row is read on demand, and
