@@ -409,7 +409,9 @@ groups are mapped from the first. Otherwise the row is read on demand, and
 the first group after a jump or a reversal is not mapped. The on-demand
 read is requested when the visit starts. It is issued once no other row
 read is in progress and a row buffer is free, which can be after the visit
-has ended, and the visit's update then waits for it.
+has ended, and the visit's update then waits for it. Waiting reads are
+issued for the open visit first, then for ended visits in the order in which
+they ended, and the prefetch last.
 
 7.3 Pending rows and read-after-write order
 -------------------------------------------
