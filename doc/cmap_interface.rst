@@ -257,9 +257,12 @@ A row becomes complete in one of four ways:
   finishes and hands over its buffer (Section 7.3).
 
 A row read with an error never becomes complete, so no group of that visit
-is mapped. The decisions of a group are taken once, between its first and
-its second tap beat. A group whose row becomes complete later stays
-unmapped, and the following groups of the visit are mapped.
+is mapped. The decisions of a group are taken once, in the cycle after its
+``tap_first`` beat. A row read is complete for them when the handshake of
+its last R beat is at least one cycle before the ``tap_first`` beat, and a
+pending row when the update finishes in the cycle of the ``tap_first`` beat
+or earlier. A group whose row becomes complete later stays unmapped, and the
+following groups of the visit are mapped.
 
 5.5 Accumulation
 ----------------
