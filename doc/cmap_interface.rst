@@ -230,7 +230,8 @@ its first group until one of the following ends it:
 * the first cycle in which ENABLE is clear and no group is open,
 * CLEAR or a geometry change.
 
-A visit ended by CLEAR, a geometry change or a cut group is dropped (Section
+A visit ended by CLEAR, a geometry change or a cut group is dropped, and so
+is a visit that still waits for its on-demand read at a later clear (Section
 5.6). Any other visit is updated when at least one of its groups was
 accumulated, and otherwise leaves its row and its count unchanged.
 
@@ -306,7 +307,8 @@ the count table, and a write error on it sets no count to 0.
 A visit that ended before the clear, with its row complete or its read
 ended with an error, is still updated after the clear with its own bin, n,
 BASE and K. Its update is counted in CNT_VISITS and writes its row to
-memory as above, and it enters no count.
+memory as above, and it enters no count. A visit that ended before the clear
+and still waits for its on-demand read is dropped.
 
 6 Update
 ========
@@ -697,7 +699,9 @@ CLEAR and a group's first cell                     The group sees the counts bef
                                                    group's last beat.
 CLEAR and the first cell of a group in a new bin   The old visit ended at that first cell,
                                                    before the clear, so its update writes its
-                                                   row but enters no count (Section 5.6).
+                                                   row but enters no count, unless it still
+                                                   waits for its read and is dropped
+                                                   (Section 5.6).
 CLEAR while an update or row write runs            They complete in memory and enter no count
 CLEAR and the last response of a row write         The response belongs to a write from before
                                                    the clear and changes no count
