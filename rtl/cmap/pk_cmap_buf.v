@@ -10,6 +10,8 @@ module pk_cmap_buf (
     cur_idx,
     vis_open,
     pf_bin,
+    link_take,
+    link_idx,
     alloc_take,
     alloc_bin,
     slot_valid,
@@ -93,6 +95,8 @@ module pk_cmap_buf (
   input wire [BUF_W-1:0] cur_idx;
   input wire vis_open;
   input wire [BIN_W-1:0] pf_bin;
+  input wire link_take;
+  input wire [BUF_W-1:0] link_idx;
   input wire alloc_take;
   input wire [BIN_W-1:0] alloc_bin;
   input wire [1:0] slot_valid;
@@ -180,13 +184,17 @@ module pk_cmap_buf (
   wire tail_holds = slot_valid[!slot_head] && slot_buf_valid[!slot_head];
 
   reg [NS-1:0] eng_own;
+  reg [NS-1:0] vis_hold;
   reg [NS-1:0] buf_free;
   reg [NS-1:0] buf_free_clean;
 
+  // A buffer that the open visit takes in this cycle is held from this
+  // cycle, so that no drop, cancel or allocation meets the take.
   always @(*) begin
     cur_link       = {NS{1'b0}};
     slot_ref       = {NS{1'b0}};
     eng_own        = {NS{1'b0}};
+    vis_hold       = {NS{1'b0}};
     buf_free       = {NS{1'b0}};
     buf_free_clean = {NS{1'b0}};
     for (i = 0; i < NB; i = i + 1) begin
@@ -194,7 +202,8 @@ module pk_cmap_buf (
       slot_ref[i] = (slot_valid[0] && slot_buf_valid[0] && (slot_buf_0 == i[BUF_W-1:0])) ||
           (slot_valid[1] && slot_buf_valid[1] && (slot_buf_1 == i[BUF_W-1:0]));
       eng_own[i] = (eng_state_q != ENG_IDLE) && (eng_buf_q == i[BUF_W-1:0]);
-      buf_free[i] = !cur_link[i] && !slot_ref[i] && !buf_wr_q[i] && !buf_need_q[i] && !eng_own[i];
+      vis_hold[i] = cur_link[i] || (link_take && (link_idx == i[BUF_W-1:0]));
+      buf_free[i] = !vis_hold[i] && !slot_ref[i] && !buf_wr_q[i] && !buf_need_q[i] && !eng_own[i];
       buf_free_clean[i] = buf_free[i] && !buf_tagv_q[i];
     end
   end
@@ -226,7 +235,7 @@ module pk_cmap_buf (
     buf_drop    = {NS{1'b0}};
     for (i = 0; i < NB; i = i + 1) begin
       buf_drop[i] = buf_free[i] && buf_tagv_q[i] && (!vis_open || (buf_tag_q[i] != pf_bin));
-      need_cancel[i] = buf_need_q[i] && !cur_link[i] && !slot_ref[i] && !eng_own[i] &&
+      need_cancel[i] = buf_need_q[i] && !vis_hold[i] && !slot_ref[i] && !eng_own[i] &&
           (!vis_open || (buf_tag_q[i] != pf_bin));
     end
   end
@@ -393,7 +402,7 @@ module pk_cmap_buf (
           buf_full_q[eng_buf_q] <= !rd_done_err;
           buf_err_q[eng_buf_q]  <= rd_done_err;
           buf_cnt_q[eng_buf_q]  <= eng_cnt_q;
-          if (rd_done_err && !cur_link[eng_buf_q] && !slot_ref[eng_buf_q]) begin
+          if (rd_done_err && !vis_hold[eng_buf_q] && !slot_ref[eng_buf_q]) begin
             buf_tagv_q[eng_buf_q] <= 1'b0;
           end
         end else begin

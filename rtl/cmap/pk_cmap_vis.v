@@ -552,6 +552,11 @@ module pk_cmap_vis (
   wire cur_slot_pend = (slot_wait[0] && (slot_bin_0 == vis_bin_q)) ||
       (slot_wait[1] && (slot_bin_1 == vis_bin_q));
   wire cur_alloc = cur_seek && !cur_match_any && !cur_slot_pend && alloc_any && !slot_alloc;
+
+  // The buffer that the visit takes, at its start or later
+  wire link_take = (start_now && match_any) || cur_link_now;
+  wire [BUF_W-1:0] link_idx = start_now ? match_idx : cur_match_idx;
+
   wire vis_takes = vis_open_q && !vis_closes && !vis_complete_q && cur_ready;
 
   always @(posedge clk or negedge rst_n) begin
@@ -690,6 +695,8 @@ module pk_cmap_vis (
       .cur_idx(cur_idx_q),
       .vis_open(vis_open_q),
       .pf_bin(pf_bin),
+      .link_take(link_take),
+      .link_idx(link_idx),
       .alloc_take(alloc_take),
       .alloc_bin(alloc_bin),
       .slot_valid(slot_valid),

@@ -47,6 +47,11 @@ module pk_cmap_vis_chk (
     input logic       dec_buf_ref,
     input logic       dec_buf_eng,
     input logic       dec_buf_need,
+    input logic       cur_have_q,
+    input logic       vis_drop_q,
+    input logic [9:0] vis_bin_q,
+    input logic       cur_buf_tagv,
+    input logic [9:0] cur_buf_tag,
     input logic       clear_apply
 );
 
@@ -115,6 +120,12 @@ module pk_cmap_vis_chk (
   a_mapped_complete :
   assert property (g_live && g_mapped |-> chk_row_complete || chk_zero_start || chk_zero_taken)
   else $error("group in bin %0d mapped before its row was complete", s1_bin_q);
+
+  // The buffer that the open visit takes keeps its row's tag until the
+  // visit is dropped, whether the visit took it at its start or later.
+  a_held_tagged :
+  assert property (cur_have_q && !vis_drop_q |-> cur_buf_tagv && (cur_buf_tag == vis_bin_q))
+  else $error("open visit in bin %0d holds a buffer without its tag", vis_bin_q);
 
   // ---------------------------------------------------------------------------
   // Accumulator and buffer ownership
@@ -196,5 +207,10 @@ bind pk_cmap pk_cmap_vis_chk u_pk_cmap_vis_chk (
     .dec_buf_ref   (u_vis.ref_now[u_vis.g_buf]),
     .dec_buf_eng   (buf_eng[u_vis.g_buf]),
     .dec_buf_need  (buf_need[u_vis.g_buf]),
+    .cur_have_q    (u_vis.cur_have_q),
+    .vis_drop_q    (u_vis.vis_drop_q),
+    .vis_bin_q     (u_vis.vis_bin_q),
+    .cur_buf_tagv  (u_vis.u_buf.buf_tagv_q[u_vis.cur_idx_q]),
+    .cur_buf_tag   (u_vis.u_buf.buf_tag_q[u_vis.cur_idx_q]),
     .clear_apply   (vis_clear)
 );

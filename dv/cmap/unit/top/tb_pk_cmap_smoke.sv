@@ -170,7 +170,14 @@ module tb;
   int rd_beat = 0;
   int w_beat = 0;
 
-  function automatic longint latency();
+  // A directed scene may fix the latency of one bin's reads or writes
+  int read_hold[int];
+  int write_hold[int];
+
+  function automatic longint latency(input logic [31:0] addr, input bit write);
+    int bin = (addr - BASE) >> 11;
+    if (!write && read_hold.exists(bin)) return cycle + read_hold[bin];
+    if (write && write_hold.exists(bin)) return cycle + write_hold[bin];
     return cycle + $urandom_range(lat_max, lat_min);
   endfunction
 
@@ -201,7 +208,7 @@ module tb;
         $display("TB FAIL test=%s bad read burst %h len %0d", test, araddr, arlen);
         errors++;
       end
-      b.due   = latency();
+      b.due   = latency(araddr, 1'b0);
       b.addr  = araddr;
       b.beats = arlen + 1;
       rd_q.push_back(b);
@@ -253,7 +260,7 @@ module tb;
         if (wlast) begin
           b = aw_q.pop_front();
           w_beat = 0;
-          b.due = latency();
+          b.due = latency(b.addr, 1'b1);
           b.err = ($urandom_range(99) < werr_pct);
           b_q.push_back(b);
         end
@@ -385,8 +392,9 @@ module tb;
     penable <= 1'b0;
   endtask
 
-  task automatic group(input int bin, input int len, input bit short = 1'b0);
-    for (int range = 0; range < len; range++) begin
+  // A group sent with fewer beats than its length is cut by the next one
+  task automatic group(input int bin, input int len, input bit short = 1'b0, input int sent = 0);
+    for (int range = 0; range < (sent > 0 ? sent : len); range++) begin
       @(posedge clk);
       if (range == 0 && enabled) accepted++;
       tap_valid <= 1'b1;
@@ -477,6 +485,44 @@ module tb;
         errors++;
       end
     end
+  endtask
+
+  // A group in bin 6 is cut by a group in the same bin while no buffer is
+  // free, because the bin of 8 writes its row to a slow memory and the
+  // prefetch of bin 4 is in flight. The new visit takes the cut visit's
+  // buffer a cycle after its first cell, and its second group is mapped
+  // from that row. The second group is cut in turn about 50 cycles after its
+  // first cell, and the visit after it takes the same buffer.
+  task automatic cut_same_bin();
+    int second;
+    int third;
+
+    rs = 1;
+    ab = 4;
+    configure(1);
+    group(2, 16);
+    group(4, 16);
+    group(6, 16);
+
+    write_hold[8] = 4000;
+    read_hold[6]  = 20;
+    read_hold[4]  = 3000;
+    group(8, 16);
+    gap = 200;
+    group(6, 16, 1'b0, 5);
+    gap = GAP;
+    group(6, 16);
+    second = seq;
+    gap = 2;
+    group(6, 16, 1'b0, 6);
+    gap = GAP;
+    group(6, 16);
+    third = seq;
+    group(6, 16);
+    repeat (PK_CMAP_LAT + 2) @(posedge clk);
+    expect_valid(second, second, "cut successor");
+    expect_valid(third, third, "second cut successor");
+    repeat (5000) @(posedge clk);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -572,6 +618,8 @@ module tb;
       smoke();
     end else if (test == "stress") begin
       stress(stress_groups, resets != 0);
+    end else if (test == "cut_same_bin") begin
+      cut_same_bin();
     end else begin
       $display("TB FAIL test=%s unknown test", test);
       $fatal(1, "unknown test");
