@@ -12,10 +12,15 @@ module pk_cmap_buf (
     pf_bin,
     link_take,
     link_idx,
+    blank_take,
+    blank_idx,
     alloc_take,
     alloc_bin,
+    alloc_blank,
+    alloc_tagged,
     slot_valid,
     slot_buf_valid,
+    slot_wait,
     slot_buf,
     slot_bin,
     slot_head,
@@ -46,9 +51,6 @@ module pk_cmap_buf (
     rd_done,
     rd_done_err,
     own_fill_buf,
-    zero_en,
-    zero_buf,
-    zero_addr,
     cur_link,
     slot_ref,
     alloc_any,
@@ -97,10 +99,15 @@ module pk_cmap_buf (
   input wire [BIN_W-1:0] pf_bin;
   input wire link_take;
   input wire [BUF_W-1:0] link_idx;
+  input wire blank_take;
+  input wire [BUF_W-1:0] blank_idx;
   input wire alloc_take;
   input wire [BIN_W-1:0] alloc_bin;
+  input wire alloc_blank;
+  input wire alloc_tagged;
   input wire [1:0] slot_valid;
   input wire [1:0] slot_buf_valid;
+  input wire [1:0] slot_wait;
   input wire [2*BUF_W-1:0] slot_buf;
   input wire [2*BIN_W-1:0] slot_bin;
   input wire slot_head;
@@ -131,9 +138,6 @@ module pk_cmap_buf (
   input wire rd_done;
   input wire rd_done_err;
   output wire [BUF_W-1:0] own_fill_buf;
-  output wire zero_en;
-  output wire [BUF_W-1:0] zero_buf;
-  output wire [CMAP_BEAT_W-1:0] zero_addr;
   output reg [NS-1:0] cur_link;
   output reg [NS-1:0] slot_ref;
   output reg alloc_any;
@@ -175,7 +179,6 @@ module pk_cmap_buf (
   wire [BUF_W-1:0] slot_buf_1 = slot_buf[BUF_W+:BUF_W];
   wire [BIN_W-1:0] slot_bin_0 = slot_bin[0+:BIN_W];
   wire [BIN_W-1:0] slot_bin_1 = slot_bin[BIN_W+:BIN_W];
-  wire [1:0] slot_wait = slot_valid & ~slot_buf_valid;
 
   // Slot buffers, the older first
   wire [BUF_W-1:0] head_buf = slot_head ? slot_buf_1 : slot_buf_0;
@@ -265,7 +268,7 @@ module pk_cmap_buf (
       (wq_have && (wq_bin == eng_bin_q)) || (wf_have && (wf_bin == eng_bin_q));
 
   // ===========================================================================
-  // Row engine: count lookup, then a row read or a zeroed last word
+  // Row engine: count lookup, then a row read
   // ===========================================================================
   reg eng_pick_any;
   reg [BUF_W-1:0] eng_pick;
@@ -354,19 +357,7 @@ module pk_cmap_buf (
   assign rd_cmd_beats = geo_cells_up[CMAP_BEATS_W+1:2];
   assign rd_cmd_bin   = eng_bin_q;
   assign own_fill_buf = eng_buf_q;
-
-  // A row taken with count 0 has its padding entries written back as 0, so
-  // its last word is zeroed before the update merges into it. Only the word
-  // bits of n - 1 are kept.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [CELLS_W-1:0] last_cell = geo_cells - 1'b1;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign zero_en   = eng_zero;
-  assign zero_buf  = eng_buf_q;
-  assign zero_addr = last_cell[CELLS_W-2:2];
-
-  assign eng_busy  = eng_state_q != ENG_IDLE;
+  assign eng_busy     = eng_state_q != ENG_IDLE;
 
   // ===========================================================================
   // Buffer table
@@ -427,19 +418,32 @@ module pk_cmap_buf (
         buf_cnt_q[own_wout_buf] <= {COUNT_W{1'b0}};
       end
 
+      // A row of count 0 taken from a waiting buffer needs no lookup
+      if (blank_take) begin
+        buf_need_q[blank_idx] <= 1'b0;
+        buf_full_q[blank_idx] <= 1'b1;
+        buf_err_q[blank_idx]  <= 1'b0;
+        buf_cnt_q[blank_idx]  <= {COUNT_W{1'b0}};
+      end
+
       // Clear: no row is kept and no request stands
       if (clear_apply) begin
         buf_tagv_q <= {NS{1'b0}};
         buf_need_q <= {NS{1'b0}};
       end
 
-      // Allocation, after the clear so that a geometry change keeps it
+      // Allocation, after the clear so that a geometry change keeps it. A
+      // row known to have count 0 is complete at once, and the buffer of a
+      // slot from before a clear holds no row for later visits.
       if (alloc_take) begin
         buf_tag_q[alloc_idx]  <= alloc_bin;
-        buf_tagv_q[alloc_idx] <= 1'b1;
-        buf_full_q[alloc_idx] <= 1'b0;
+        buf_tagv_q[alloc_idx] <= alloc_tagged;
+        buf_full_q[alloc_idx] <= alloc_blank;
         buf_err_q[alloc_idx]  <= 1'b0;
-        buf_need_q[alloc_idx] <= 1'b1;
+        buf_need_q[alloc_idx] <= !alloc_blank;
+        if (alloc_blank) begin
+          buf_cnt_q[alloc_idx] <= {COUNT_W{1'b0}};
+        end
       end
     end
   end

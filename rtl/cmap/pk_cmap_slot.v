@@ -32,8 +32,11 @@ module pk_cmap_slot (
     slot_buf,
     slot_bin,
     slot_head,
+    slot_stale,
     slot_alloc,
     slot_alloc_bin,
+    slot_alloc_blank,
+    slot_alloc_stale,
     upd_start,
     upd_cells,
     upd_groups,
@@ -46,6 +49,9 @@ module pk_cmap_slot (
     upd_bin,
     upd_enters,
     upd_newcnt,
+    zero_en,
+    zero_buf,
+    zero_addr,
     wr_cmd_valid,
     wr_cmd_ready,
     wr_cmd_addr,
@@ -114,8 +120,11 @@ module pk_cmap_slot (
   output wire [2*BUF_W-1:0] slot_buf;
   output wire [2*BIN_W-1:0] slot_bin;
   output reg slot_head;
+  output wire [1:0] slot_stale;
   output wire slot_alloc;
   output wire [BIN_W-1:0] slot_alloc_bin;
+  output wire slot_alloc_blank;
+  output wire slot_alloc_stale;
   output wire upd_start;
   output wire [CELLS_W-1:0] upd_cells;
   output wire [GROUPS_W-1:0] upd_groups;
@@ -128,6 +137,9 @@ module pk_cmap_slot (
   output reg [BIN_W-1:0] upd_bin;
   output wire upd_enters;
   output reg [COUNT_W-1:0] upd_newcnt;
+  output wire zero_en;
+  output wire [BUF_W-1:0] zero_buf;
+  output wire [CMAP_BEAT_W-1:0] zero_addr;
   output wire wr_cmd_valid;
   input wire wr_cmd_ready;
   output wire [AW-1:0] wr_cmd_addr;
@@ -172,8 +184,18 @@ module pk_cmap_slot (
   reg wq_stale_q;
   reg wf_stale_q;
 
-  assign slot_buf = {slot_buf_q[1], slot_buf_q[0]};
-  assign slot_bin = {slot_bin_q[1], slot_bin_q[0]};
+  assign slot_buf   = {slot_buf_q[1], slot_buf_q[0]};
+  assign slot_bin   = {slot_bin_q[1], slot_bin_q[0]};
+  assign slot_stale = slot_stale_q;
+
+  // The visit took count 0, so its row needs nothing from memory
+  reg [1:0] slot_blank;
+
+  always @(*) begin
+    for (i = 0; i < 2; i = i + 1) begin
+      slot_blank[i] = slot_cnt_valid_q[i] && (slot_cnt_q[i] == {COUNT_W{1'b0}});
+    end
+  end
 
   // An ended visit without a buffer takes the next free one before any
   // other request, because its accumulator stays held until its update.
@@ -182,6 +204,8 @@ module pk_cmap_slot (
 
   assign slot_alloc = (|slot_wait) && alloc_any && !vis_clear;
   assign slot_alloc_bin = slot_bin_q[slot_alloc_idx];
+  assign slot_alloc_blank = slot_blank[slot_alloc_idx];
+  assign slot_alloc_stale = slot_stale_q[slot_alloc_idx];
 
   // A slot's row is done when read, taken from an update or read in error
   reg [1:0] slot_row_done;
@@ -223,6 +247,17 @@ module pk_cmap_slot (
   assign upd_groups = slot_g_q[head];
   assign upd_k      = slot_k_q[head];
   assign upd_count  = head_cnt;
+
+  // A row taken with count 0 has its padding entries written back as 0, so
+  // its last word is zeroed as the update starts, before the update reads
+  // it. Only the word bits of n - 1 are kept.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [CELLS_W-1:0] head_last_cell = head_cells - 1'b1;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign zero_en   = head_go && !head_err && (head_cnt == {COUNT_W{1'b0}});
+  assign zero_buf  = head_buf;
+  assign zero_addr = head_last_cell[CELLS_W-2:2];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -312,8 +347,9 @@ module pk_cmap_slot (
   // ---------------------------------------------------------------------------
   // Slot state
   // ---------------------------------------------------------------------------
-  // At a clear, a slot whose row is done still runs and writes its row
-  // without a count, while a slot still waiting for its row is dropped.
+  // At a clear, a slot whose row is done or has count 0 still runs and
+  // writes its row without a count, while a slot still waiting for its row
+  // is dropped.
   reg [1:0] slot_valid_nx;
   reg slot_head_nx;
 
@@ -324,7 +360,8 @@ module pk_cmap_slot (
     end
     if (vis_clear) begin
       for (i = 0; i < 2; i = i + 1) begin
-        if (slot_valid[i] && !slot_row_done[i] && !(own_upd_run && (own_upd_acc == i[0]))) begin
+        if (slot_valid[i] && !slot_row_done[i] && !slot_blank[i] &&
+            !(own_upd_run && (own_upd_acc == i[0]))) begin
           slot_valid_nx[i] = 1'b0;
         end
       end

@@ -56,9 +56,6 @@ module pk_cmap_vis (
     own_upd_run,
     own_upd_buf,
     own_wout_buf,
-    zero_en,
-    zero_buf,
-    zero_addr,
     upd_done,
     upd_enters,
     upd_bin,
@@ -68,8 +65,11 @@ module pk_cmap_vis (
     slot_buf,
     slot_bin,
     slot_head,
+    slot_stale,
     slot_alloc,
     slot_alloc_bin,
+    slot_alloc_blank,
+    slot_alloc_stale,
     wq_have,
     wq_bin,
     wf_have,
@@ -196,9 +196,6 @@ module pk_cmap_vis (
   input wire own_upd_run;
   input wire [BUF_W-1:0] own_upd_buf;
   input wire [BUF_W-1:0] own_wout_buf;
-  output wire zero_en;
-  output wire [BUF_W-1:0] zero_buf;
-  output wire [CMAP_BEAT_W-1:0] zero_addr;
   input wire upd_done;
   input wire upd_enters;
   input wire [BIN_W-1:0] upd_bin;
@@ -208,8 +205,11 @@ module pk_cmap_vis (
   input wire [2*BUF_W-1:0] slot_buf;
   input wire [2*BIN_W-1:0] slot_bin;
   input wire slot_head;
+  input wire [1:0] slot_stale;
   input wire slot_alloc;
   input wire [BIN_W-1:0] slot_alloc_bin;
+  input wire slot_alloc_blank;
+  input wire slot_alloc_stale;
   input wire wq_have;
   input wire [BIN_W-1:0] wq_bin;
   input wire wf_have;
@@ -373,7 +373,10 @@ module pk_cmap_vis (
   // ===========================================================================
   wire [BIN_W-1:0] slot_bin_0 = slot_bin[0+:BIN_W];
   wire [BIN_W-1:0] slot_bin_1 = slot_bin[BIN_W+:BIN_W];
-  wire [1:0] slot_wait = slot_valid & ~slot_buf_valid;
+
+  // A slot from before a clear makes no row pending, because every count
+  // is 0 after the clear.
+  wire [1:0] slot_wait = slot_valid & ~slot_buf_valid & ~slot_stale;
 
   // Tag and count of each buffer
   reg [BIN_W-1:0] row_tag[0:NS-1];
@@ -493,6 +496,7 @@ module pk_cmap_vis (
   wire new_ready = match_ready || new_zero;
   wire [COUNT_W-1:0] new_cnt = (match_ready && match_full) ? row_count[match_idx] : {COUNT_W{1'b0}};
   wire new_alloc = start_now && !match_any && !new_pend && alloc_any && !slot_alloc;
+  wire blank_take = start_now && match_ready && !match_full;
 
   // The group's own decisions
   wire g_mapped = start_now ? new_ready : vis_ready;
@@ -687,6 +691,12 @@ module pk_cmap_vis (
   wire [BIN_W-1:0] alloc_bin = slot_alloc ? slot_alloc_bin :
       new_alloc ? s1_bin_q : cur_alloc ? vis_bin_q : pf_bin;
 
+  // Rows of count 0 are allocated complete. An open visit that took its
+  // count without a buffer took count 0.
+  wire alloc_blank = slot_alloc ? slot_alloc_blank :
+      new_alloc ? new_zero : cur_alloc && vis_complete_q;
+  wire alloc_tagged = !(slot_alloc && slot_alloc_stale);
+
   pk_cmap_buf u_buf (
       .clk(clk),
       .rst_n(rst_n),
@@ -697,10 +707,15 @@ module pk_cmap_vis (
       .pf_bin(pf_bin),
       .link_take(link_take),
       .link_idx(link_idx),
+      .blank_take(blank_take),
+      .blank_idx(match_idx),
       .alloc_take(alloc_take),
       .alloc_bin(alloc_bin),
+      .alloc_blank(alloc_blank),
+      .alloc_tagged(alloc_tagged),
       .slot_valid(slot_valid),
       .slot_buf_valid(slot_buf_valid),
+      .slot_wait(slot_wait),
       .slot_buf(slot_buf),
       .slot_bin(slot_bin),
       .slot_head(slot_head),
@@ -731,9 +746,6 @@ module pk_cmap_vis (
       .rd_done(rd_done),
       .rd_done_err(rd_done_err),
       .own_fill_buf(own_fill_buf),
-      .zero_en(zero_en),
-      .zero_buf(zero_buf),
-      .zero_addr(zero_addr),
       .cur_link(cur_link),
       .slot_ref(slot_ref),
       .alloc_any(alloc_any),

@@ -18,6 +18,10 @@ module pk_cmap_vis_chk (
     input logic [1:0] slot_buf_v_q,
     input logic [1:0] slot_buf_0,
     input logic [1:0] slot_buf_1,
+    input logic [1:0] slot_stale_q,
+    input logic [1:0] slot_blank,
+    input logic [1:0] slot_row_done,
+    input logic [1:0] slot_buf_eng,
     input logic [1:0] eng_buf_q,
     input logic       wq_have_q,
     input logic [9:0] wq_bin_q,
@@ -110,9 +114,11 @@ module pk_cmap_vis_chk (
       (dec_buf_tag == s1_bin_q) && !dec_buf_ref && !dec_buf_eng;
 
   // A row of count 0 is complete at once, unless a buffer holds its pending
-  // row, and a visit keeps the count it took.
-  wire chk_pend = (slot_v_q[0] && !slot_buf_v_q[0] && (slot_bin_0 == s1_bin_q)) ||
-      (slot_v_q[1] && !slot_buf_v_q[1] && (slot_bin_1 == s1_bin_q));
+  // row, and a visit keeps the count it took. A slot from before a clear
+  // makes no row pending.
+  wire [1:0] chk_wait = slot_v_q & ~slot_buf_v_q & ~slot_stale_q;
+  wire chk_pend = (chk_wait[0] && (slot_bin_0 == s1_bin_q)) ||
+      (chk_wait[1] && (slot_bin_1 == s1_bin_q));
   wire chk_zero_start = start_now && (geo_change || (!cnt_look_valid && !chk_pend &&
       (!match_any || (dec_buf_need && !dec_buf_ref))));
   wire chk_zero_taken = !start_now && vis_complete_q && (vis_cnt_q == 8'd0);
@@ -126,6 +132,15 @@ module pk_cmap_vis_chk (
   a_held_tagged :
   assert property (cur_have_q && !vis_drop_q |-> cur_buf_tagv && (cur_buf_tag == vis_bin_q))
   else $error("open visit in bin %0d holds a buffer without its tag", vis_bin_q);
+
+  // An ended visit that took count 0 waits for neither the row engine nor
+  // the memory once it holds a buffer.
+  for (genvar slot = 0; slot < 2; slot++) begin : g_slot
+    a_blank_row_done :
+    assert property (slot_v_q[slot] && slot_buf_v_q[slot] && slot_blank[slot] &&
+                     !slot_buf_eng[slot] |-> slot_row_done[slot])
+    else $error("slot %0d of count 0 still waits for its row", slot);
+  end
 
   // ---------------------------------------------------------------------------
   // Accumulator and buffer ownership
@@ -178,6 +193,10 @@ bind pk_cmap pk_cmap_vis_chk u_pk_cmap_vis_chk (
     .slot_buf_v_q  (slot_buf_valid),
     .slot_buf_0    (slot_buf[1:0]),
     .slot_buf_1    (slot_buf[3:2]),
+    .slot_stale_q  (slot_stale),
+    .slot_blank    (u_slot.slot_blank),
+    .slot_row_done (u_slot.slot_row_done),
+    .slot_buf_eng  ({buf_eng[slot_buf[3:2]], buf_eng[slot_buf[1:0]]}),
     .eng_buf_q     (u_vis.u_buf.eng_buf_q),
     .wq_have_q     (wq_have),
     .wq_bin_q      (wq_bin),
