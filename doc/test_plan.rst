@@ -1554,7 +1554,11 @@ A case folder holds the detector's case files and ``cmap_groups.txt``, one
 line per group with its sequence number, L, M, azimuth tag, short and lost
 flags and CMAP_MODE. ``cmap.txt`` holds one item per line, as given in the
 table below. In a case with two instances each instance has its own files
-with the suffix 0 or 1, and MEM sits in ``cmap0.txt``.
+with the suffix 0 or 1, and MEM sits in ``cmap0.txt``. A case whose
+memory timing is fixed can also hold ``cmap_exp.txt``, with a line MAPPED
+<seq> or ACCUMULATED <seq> for each group that the interface specification
+requires to be mapped or accumulated under that timing, and the checker
+fails when such a group was not.
 
 ========================================  =====================================================
 Item                                      Meaning
@@ -1658,11 +1662,30 @@ cmap_two_instances    Two instances on one memory (RS 0 and AB 4, RS 2 and AB 5)
 cmap_offset_max       As cmap_land_point with OFFSET = 60.0, so that valid returns saturate
 cmap_count_max        Bins 2 and 3 visited alternately over 258 scans with LEARN 1, so that
                       the count of both bins saturates at 255
+cmap_zero_after_read  RS = 2, AB = 6, LEARN 1 and a memory of exactly 1,400 cycles. After bins
+                      0, 4, 10, 15 and 20 learn, a visit jumps to bin 4, a visit of count 0 in
+                      bin 7 follows it and ends while the next visit's row is read. The group
+                      in bin 10 after them must be accumulated, so the update of bin 7 must
+                      start right after that of bin 4
+cmap_zero_clear       RS = 2, AB = 6, LEARN 1, every count 0 and a memory of exactly 5,000
+                      cycles. The visit in bin 4 ends without a buffer behind two unanswered
+                      row writes and a visit waiting for the update, then CLEAR is written.
+                      It must be updated after the clear, and the groups after the memory has
+                      drained must find every count at 0
 ====================  ============================================================================
 
 ``cmap_two_instances`` resets the first instance in the cycle after the AW
 handshake of a row write, so the interconnect must complete the cut burst to
 the shared memory and drop its response.
+
+A group cut by a ``tap_first`` beat needs a reset of ``pk_cfar`` in mid-group,
+which the chained testbench does not drive. The bring-up testbench of
+``pk_cmap`` alone (``make test-cmap-top``) therefore carries the directed
+scene ``cut_same_bin``. A group in bin 6 is cut by a group in the same bin
+while a slow row write of bin 8 and a slow prefetch of bin 4 hold the other
+buffers, and the successor's second group is cut in turn about 50 cycles
+after its first cell. The second group of each successor must be valid, and
+the bound checkers must not fire.
 
 10.5 Cover points
 -----------------

@@ -78,6 +78,7 @@ class MapCase:
         self.case = case or Case(name, seed, sink_ready_pct=100, watchdog=400000)
         self.rng = self.case.rng
         self.items = Items()
+        self.expected = []
         self.length = length
         self.m = m
         self.n = n
@@ -144,10 +145,17 @@ class MapCase:
             for b in range(0, bins, step):
                 self.group(b % (1 << self.ab), scan)
 
+    def expect_accumulated(self, seq):
+        """Group seq must be accumulated, by the timing of the case."""
+        self.expected.append("ACCUMULATED %d" % seq)
+
     def save(self, folder):
         self.case.write(folder)
         self.items.save(os.path.join(folder, "cmap.txt"))
         write_groups(self.case, os.path.join(folder, "cmap_groups.txt"))
+        if self.expected:
+            with open(os.path.join(folder, "cmap_exp.txt"), "w") as f:
+                f.write("\n".join(self.expected) + "\n")
 
 
 def write_groups(case, path):
@@ -447,6 +455,49 @@ def cmap_two_instances(seed):
     return Pair("cmap_two_instances", lanes)
 
 
+def cmap_zero_after_read(seed):
+    # The memory takes 1,400 cycles for every read and write, so the visit
+    # in bin 4 waits that long for its row, and the count-0 visit in bin 7
+    # that follows it ends while the row engine reads for the next visit.
+    # The update of bin 7 must follow that of bin 4 at once, which frees its
+    # accumulator for the group in bin 10.
+    c = MapCase("cmap_zero_after_read", seed, rs=2, ab=6, k=1, learn=1,
+                memory=(1400, 1400, 100))
+    c.scene.land((0, 64), (10, 30), 28)
+    for b in (0, 4, 10, 15, 20):
+        c.group(b, 0)
+    label = c.after(c.seq - 1)
+    c.map_write(cregs.CTRL, 0, label)
+    c.map_write(cregs.CTRL, cregs.CTRL_ENABLE, label)
+    c.case.model.gap(20000)
+    for b in (4, 7, 0):
+        c.group(b, 1)
+    c.expect_accumulated(c.seq)
+    for b in (10, 15):
+        c.group(b, 1)
+    return c
+
+
+def cmap_zero_clear(seed):
+    # Every bin has count 0 and the memory answers each row write 5,000
+    # cycles late. The visit in bin 4 ends without a buffer while the rows
+    # of bins 1 and 2 wait for their writes and bin 3 for the update. It is
+    # updated after the clear, and the groups after the memory drains find
+    # every count at 0.
+    c = MapCase("cmap_zero_clear", seed, rs=2, ab=6, k=1, learn=1,
+                memory=(5000, 5000, 100))
+    c.scene.land((0, 64), (10, 30), 28)
+    for b in (1, 2, 3, 4):
+        c.group(b, 0)
+    label = c.after(c.seq - 1)
+    c.map_write(cregs.CTRL, 0, label)
+    c.map_write(cregs.CTRL, cregs.CTRL_ENABLE | cregs.CTRL_CLEAR, label)
+    c.case.model.gap(40000)
+    for b in (1, 2, 3, 4, 5):
+        c.group(b, 1)
+    return c
+
+
 class Pair:
     def __init__(self, name, lanes):
         self.name = name
@@ -489,6 +540,8 @@ CASES = {
     "cmap_offset_max": (cmap_offset_max, 126),
     "cmap_count_max": (cmap_count_max, 127),
     "cmap_read_error_slow": (cmap_read_error_slow, 128),
+    "cmap_zero_after_read": (cmap_zero_after_read, 129),
+    "cmap_zero_clear": (cmap_zero_clear, 130),
 }
 
 
