@@ -178,10 +178,26 @@ asks for one:
 3. an open visit without a buffer, once its bin is not pending,
 4. the prefetch of bin (b + s) mod 2^AB.
 
+An allocation for a row whose count is known to be 0 marks the row
+complete with count 0 and sets no request, so the row never waits for the
+row engine. This holds for a new visit that finds the count valid bit
+clear, for an open visit that took count 0 without a buffer and for a slot
+of such a visit (``alloc_blank``). A slot from before a clear gets its
+buffer without a valid tag (``alloc_tagged`` low), because its row is not
+the bin's row after the clear.
+
 A free buffer keeps its tag only while it holds the prefetch bin of the open
 visit, and a waiting request for a bin that is no longer wanted is
 cancelled. CLEAR and a geometry change drop every tag and every waiting
 request in the cycle in which they apply.
+
+The open visit holds its buffer from the cycle in which it takes it,
+whether it matches the buffer at its first cell or links it later
+(``link_take``). In that cycle the buffer is not free, so it is neither
+dropped nor allocated, its request is not cancelled, and a read error
+ending in that cycle keeps its tag. The visit thus takes the row of a
+buffer that holds the bin's newest row or is reading it, and the outcome of
+that read is its own.
 
 3.3 Buffer port
 ---------------
@@ -222,12 +238,21 @@ increment at the end of t + 6.
 
 A new visit looks up its bin among the buffer tags. A match that no slot
 holds is mapped at once when its row is complete, or when it waits for the
-engine and the count valid bit of the bin is clear. Without a match and
-outside a pending bin, the visit allocates a buffer when one is free, and it
-is mapped at once when the valid bit is clear. A geometry change clears the map before the lookup, so
+engine and the count valid bit of the bin is clear. In the second case the
+row is marked complete with count 0 in that cycle (``blank_take``) and its
+request is withdrawn. Without a match and outside a pending bin, the visit
+allocates a buffer when one is free, and it is mapped at once when the
+valid bit is clear. A geometry change clears the map before the lookup, so
 the group finds no match and count 0. The count valid bit is read
 combinationally (``cnt_look_valid``), so a row of count 0 never waits for
-the count RAM.
+the count RAM. A slot from before a clear makes no bin pending, because
+every count is 0 after the clear.
+
+A visit that ends without an update, or is dropped, gives up its buffer
+(``release_now``), and the lookup in that cycle does not match it. When the
+new visit is in the same bin and finds no free buffer, it links the given-up
+buffer in the next cycle and takes its row from it. Otherwise the given-up
+buffer is free in the next cycle and its tag is dropped.
 
 An open visit that is not yet mapped takes its row's count in the first
 cycle in which its buffer is complete, has no read error and is not held by
@@ -262,15 +287,15 @@ State      Work
 =========  ==================================================================
 ENG_IDLE   Pick a waiting buffer and latch its bin
 ENG_LOOK   Count read, which waits a cycle while the count RAM is written
-ENG_DEC    Count known. Count 0 zeroes the buffer's last word and marks
-           the row complete. A pending row goes back to ENG_IDLE.
+ENG_DEC    Count known. Count 0 marks the row complete. A pending row goes
+           back to ENG_IDLE.
 ENG_REQ    Row read command offered to ``pk_cmap_axi``
 ENG_FILL   Row read in flight, until ``rd_done``
 =========  ==================================================================
 
 A row is pending for the engine when another buffer of the same bin is held
-by a slot or has a write outstanding, when a slot of that bin waits for a
-buffer, when the update works on that bin, or when a write of that bin is
+by a slot or has a write outstanding, when a slot of that bin from since the
+last clear waits for a buffer, when the update works on that bin, or when a write of that bin is
 queued or in flight. The engine's own buffer is left out of the test,
 because a visit that ended before its row arrived still needs that read. A
 pending row sends the engine back to ENG_IDLE, and it retries with a fresh
@@ -280,9 +305,10 @@ is. The request is cancelled at CLEAR or a geometry change before the
 command, and a read already in flight completes into a buffer that no
 longer holds a tag, so its row is not used.
 
-The padding-zero write is needed because a row taken with count 0 has its
-padding entries written back as 0, while the update only rewrites the
-entries below n.
+The engine serves only rows whose count is not yet known. A row of count 0
+that a visit took at its first cell, or that a slot took with its count,
+never enters the engine, so its visit does not wait for the reads of other
+visits.
 
 5 Update
 ========
@@ -295,9 +321,10 @@ A visit that ends with at least one accumulated group is handed to
 alternate by visit, so the two slots do as well, and the head slot is the
 older one. A slot holds the bin, g, K, n, BASE, the count when the visit
 took one, the buffer index when the visit had one, and a stale flag. A slot
-without a buffer gets the next free buffer before any other request, and
-that buffer then waits for the row engine like any other. A visit's own
-row read can therefore be issued after the visit has ended.
+without a buffer gets the next free buffer before any other request. When
+the visit took count 0, the buffer is complete at once. Otherwise it waits
+for the row engine like any other, so a visit's own row read can be issued
+after the visit has ended.
 
 The head slot starts the update when all of the following hold:
 
@@ -315,11 +342,18 @@ one row write waiting behind the one in flight. The update takes count 0
 after a read error, the count the visit took, or otherwise the buffer's
 count, and enters min(c + 1, 255).
 
+When the update works from count 0 without a read error, the slot writes
+zero into the last word of the row (``zero_en``, word (n - 1) >> 2 of the
+slot's own n) in the cycle in which the update starts. The update reads
+that word later and passes the padding entries through, so a row taken with
+count 0 is written back with zero padding, whatever the buffer held before.
+
 At CLEAR or a geometry change, every slot and the running update are marked
 stale, and so are the queued write and the write in flight. A slot whose row
-is complete, or whose read ended with an error, still runs its update. The
-update writes the row to memory, raises ``vis_event`` and CNT_VISITS, and
-enters no count. A slot still waiting for its row is dropped, and its
+is complete, whose read ended with an error or whose visit took count 0
+still runs its update, the last one after it has got a buffer. The update
+writes the row to memory, raises ``vis_event`` and CNT_VISITS, and enters
+no count. A slot still waiting for its row read is dropped, and its
 accumulator is released. A write error on a stale write sets no count to 0.
 
 5.2 Row update
@@ -504,9 +538,6 @@ own_fill_buf           2      out   Buffer filled by read beats
 own_upd_run            1      in    Update running
 own_upd_buf            2      in    Buffer of the update
 own_wout_buf           2      in    Buffer of the write in flight
-zero_en                1      out   Padding-zero write
-zero_buf               2      out
-zero_addr              8      out   Word (n - 1) >> 2
 upd_done, upd_enters   1      in    Update ended, and enters its count
 upd_bin                10     in
 upd_newcnt             8      in
@@ -515,8 +546,11 @@ slot_buf_valid         2      in
 slot_buf               4      in
 slot_bin               20     in
 slot_head              1      in
+slot_stale             2      in    Slot from before a clear
 slot_alloc             1      in    Allocation for a slot in this cycle
 slot_alloc_bin         10     in
+slot_alloc_blank       1      in    Its visit took count 0
+slot_alloc_stale       1      in    It is from before a clear
 wq_have, wq_bin        --     in    Queued write
 wf_have, wf_bin        --     in    Write in flight
 wr_kill                1      in    Write error, clear the count
@@ -562,8 +596,11 @@ slot_buf_valid         2      out   Slot holds a buffer
 slot_buf               4      out
 slot_bin               20     out
 slot_head              1      out   Older slot
+slot_stale             2      out   Slot from before a clear
 slot_alloc             1      out   Take a free buffer for a slot
 slot_alloc_bin         10     out
+slot_alloc_blank       1      out   Its visit took count 0
+slot_alloc_stale       1      out   It is from before a clear
 upd_start              1      out   Start the update
 upd_cells              11     out   n
 upd_groups             8      out   g
@@ -576,6 +613,9 @@ own_upd_acc            1      out
 upd_bin                10     out
 upd_enters             1      out   Enter the new count in this cycle
 upd_newcnt             8      out   min(c + 1, 255)
+zero_en                1      out   Padding-zero write at the update start
+zero_buf               2      out
+zero_addr              8      out   Word (n - 1) >> 2
 wr_cmd_valid           1      out   Row write command
 wr_cmd_ready           1      in
 wr_cmd_addr            32     out
@@ -712,7 +752,9 @@ one row write is in flight at a time, that every row buffer has at most one
 user per cycle apart from the refused fetch, that the cell path never reads
 a buffer while it is filled or rewritten and never writes an accumulator
 that the update owns, and that an update starts only on a complete row with
-its buffer free and its accumulator written. In the update they check that
+its buffer free and its accumulator written. An ended visit of count 0 must
+not wait for its row once it holds a buffer, and the open visit's buffer
+must keep its tag until the visit is dropped. In the update they check that
 each row word is read once and written once, that nothing past ceil(n/4) or
 past n is touched, that every accumulator entry is cleared after its read,
 and that the rate is at least one map cell per 4 cycles. On the cell path
@@ -724,10 +766,6 @@ unmapped while its row was complete at its first cell.
 10 Open points
 ==============
 
-* At CLEAR or a geometry change, a slot still waiting for its row is
-  dropped. The Papakura Clutter Map Interface Specification, Section 5.3,
-  updates every visit that ended before the clear with an accumulated
-  group, and the reference model does so as well.
 * CNT_FLAGGED counts every accepted group with SHORT or lost input, oversize
   ones included. The reference model counts an oversize group only as
   oversize.

@@ -248,13 +248,30 @@ group's returns are valid when it is mapped and the count that its visit
 took is at least LEARN, with LEARN as sampled at the group's first cell.
 Otherwise every return of the group is invalid.
 
-A row becomes complete in one of four ways:
+A row becomes complete in one of five ways:
 
-* at once, when the bin's count is 0,
+* at once, when the bin's count is 0, whatever the row buffers, the row
+  reads and the memory are doing,
 * when the prefetched row of the bin is complete as the visit starts,
 * when the last beat of its on-demand read arrives without an error,
 * for a pending row, when the update of the previous visit of the bin
-  finishes and hands over its buffer (Section 7.3).
+  finishes and hands over its buffer (Section 7.3),
+* when another row buffer holds the newest row of the bin or is reading it
+  and the visit takes that buffer, at once or when that read ends without
+  an error.
+
+A row shared in the fifth way is the visit's own from the cycle in which the
+visit takes the buffer, and so is the outcome of its read. After a shared
+read that ends with an error the row never becomes complete, the visit is
+updated as after a read error of its own (Section 6.1), and the error is
+counted once. A prefetch still in flight as the visit starts is shared in
+this way. So is the buffer of a visit that ends without an update or is
+dropped. A new visit does not take that buffer at its first cell, but when
+it is in the same bin and takes no other buffer there, it takes that buffer
+in the next cycle. When no row buffer is free as a group cuts a group of its
+own bin (Section 8) and the bin's count is not 0, the new visit thus has its
+first group unmapped and its later groups mapped once the row is complete.
+The cut visit writes nothing, so its buffer holds the bin's newest row.
 
 A row read with an error never becomes complete, so no group of that visit
 is mapped. The decisions of a group are taken once, between its first and
@@ -315,6 +332,11 @@ The update starts when the update unit is free and the visit's row is
 complete or its read has ended with an error. Updates start in the order in
 which their visits ended. A visit whose row read ended with an error is
 updated as a row of count 0.
+
+The update works in a row buffer. A visit that ended without one takes the
+next buffer that becomes free before any other use of the buffers, so the
+update of a visit of count 0 can also wait for a row write or row read in
+progress to free a buffer. It waits for no row read of its own.
 
 A visit that took its row from the buffer of the previous update of its bin
 (Section 7.3) is updated in that same buffer, so its update also waits for
