@@ -7,6 +7,7 @@ module cmap_grp_chk (
     input logic        rst_n,
     input logic        tap_valid,
     input logic        tap_first,
+    input logic        tap_last,
     input logic [12:0] tap_len,
     input logic [ 4:0] tap_m,
     input logic [15:0] tap_azim,
@@ -111,6 +112,9 @@ module cmap_grp_chk (
   bit          visit_read_during;
   int          writes_open = 0;
   bit          reset_seen  = 0;
+  bit          group_open;
+  bit          zero_ended;
+  bit          cut_same_bin;
 
   // state taken at a group's first cell, judged at its probe
   bit          first_seen;
@@ -189,6 +193,9 @@ module cmap_grp_chk (
       visit_read_seen  = 0;
       first_seen       = 0;
       writes_open      = 0;
+      group_open       = 0;
+      zero_ended       = 0;
+      cut_same_bin     = 0;
     end else begin
 
       // Group's first cell, with the configuration before any write of this
@@ -214,6 +221,11 @@ module cmap_grp_chk (
           geom_last  = geom_now;
           new_visit  = visit_ended || bin != visit_bin || visit_groups >= VISIT_MAX ||
               first_cells > CELLS_MAX;
+          zero_ended   = !visit_ended && !group_open && bin != visit_bin && zero[visit_bin] &&
+              read_rows.size() != 0;
+          cut_same_bin = group_open && !visit_ended && bin == visit_bin;
+          if (group_open) visit_ended = 1;
+          new_visit  = new_visit || group_open;
           if (new_visit) begin
             visit_bin          = bin;
             visit_groups       = 0;
@@ -226,11 +238,14 @@ module cmap_grp_chk (
             visit_read_during  = 0;
           end
           visit_groups++;
+          group_open      = 1;
           first_new_visit = new_visit;
           first_zero      = zero[bin];
           first_ready     = zero[bin] || row_ready(bin, new_visit);
         end
       end
+
+      if (tap_valid && tap_last) group_open = 0;
 
       // Probe of the group's decisions
       if (grp_event && first_seen) begin
@@ -365,6 +380,15 @@ module cmap_grp_chk (
 
   c_cmap_reset_mid_burst :
   cover property (reset_seen);
+
+  c_cmap_zero_behind_read :
+  cover property (disable iff (!rst_n) tap_valid && tap_first && enable && zero_ended);
+
+  c_cmap_cut_same_bin :
+  cover property (disable iff (!rst_n) tap_valid && tap_first && enable && cut_same_bin);
+
+  c_cmap_clear_read_open :
+  cover property (disable iff (!rst_n) reg_write && paddr == REG_CTRL && pwdata[1] && read_rows.size() != 0);
 
   final
     $display("CMAP groups=%0d required_mapped=%0d unmapped_errors=%0d", groups_checked, groups_required,

@@ -52,6 +52,7 @@ module cmap_axi_mem #(
     int          len;
     longint      start;
     longint      due;
+    int          latency;
     bit          timed;
     logic [1:0]  resp;
     int          rule;
@@ -92,6 +93,11 @@ module cmap_axi_mem #(
                                    input int place, input logic [1:0] resp);
     rules.push_back('{kind: kind, port: port, bin: bin, n: n, place: place, resp: resp, seen: 0,
                       armed: 0});
+  endfunction
+
+  function automatic void set_latency(input int min_cycles, input int max_cycles);
+    lat_min = min_cycles;
+    lat_max = max_cycles;
   endfunction
 
   function automatic void set_base(input int port, input logic [31:0] value);
@@ -152,6 +158,45 @@ module cmap_axi_mem #(
     return hit;
   endfunction
 
+  // ===========================================================================
+  // Delay rules
+  // ===========================================================================
+  // A delay rule gives every burst of the n-th row read or write of one bin
+  // a fixed latency in place of the drawn one. Responses stay in order, so
+  // a delayed row also holds back the rows behind it.
+  typedef struct {
+    byte kind;
+    int  port;
+    int  bin;
+    int  n;
+    int  cycles;
+    int  seen;
+    bit  armed;
+  } delay_rule_t;
+
+  delay_rule_t delays[$];
+
+  function automatic void add_delay(input byte kind, input int port, input int bin, input int n,
+                                    input int cycles);
+    delays.push_back('{kind: kind, port: port, bin: bin, n: n, cycles: cycles, seen: 0, armed: 0});
+  endfunction
+
+  function automatic int rule_latency(input byte kind, input logic [31:0] addr);
+    int cycles;
+    cycles = -1;
+    foreach (delays[i]) begin
+      if (delays[i].kind != kind ||
+          addr[31:ROW_SHIFT] != (base[delays[i].port] >> ROW_SHIFT) + delays[i].bin)
+        continue;
+      if (addr[ROW_SHIFT-1:0] == 0) begin
+        delays[i].armed = delays[i].seen == delays[i].n;
+        delays[i].seen++;
+      end
+      if (delays[i].armed && cycles < 0) cycles = delays[i].cycles;
+    end
+    return cycles;
+  endfunction
+
   function automatic void note_error(input int rule, input byte kind, input logic [1:0] resp);
     events.push_back('{cycle: cycle, kind: kind, port: rules[rule].port, bin: rules[rule].bin,
                        resp: resp});
@@ -190,6 +235,7 @@ module cmap_axi_mem #(
     write_t wr;
     int     rule;
     int     beat;
+    int     latency;
     bit     r_free;
     bit     b_free;
 
@@ -220,7 +266,8 @@ module cmap_axi_mem #(
         rule = match_rule("R", s_axi_araddr, int'(s_axi_arlen), beat);
         rd = '{addr: s_axi_araddr, len: int'(s_axi_arlen), due: 0, err_beat: beat, resp: RESP_OKAY,
                rule: rule};
-        rd.due = cycle + longint'(draw_latency());
+        latency = rule_latency("R", s_axi_araddr);
+        rd.due  = cycle + longint'(latency >= 0 ? latency : draw_latency());
         if (rd.due < r_last_due) rd.due = r_last_due;
         r_last_due = rd.due;
         if (rule >= 0) rd.resp = rules[rule].resp;
@@ -230,7 +277,8 @@ module cmap_axi_mem #(
 
       if (s_axi_awvalid && s_axi_awready) begin
         rule = match_rule("W", s_axi_awaddr, int'(s_axi_awlen), beat);
-        wr = '{addr: s_axi_awaddr, len: int'(s_axi_awlen), start: cycle, due: 0, timed: 0,
+        wr = '{addr: s_axi_awaddr, len: int'(s_axi_awlen), start: cycle, due: 0,
+               latency: rule_latency("W", s_axi_awaddr), timed: 0,
                resp: rule >= 0 ? rules[rule].resp : RESP_OKAY, rule: rule};
         writes.push_back(wr);
         if (writes.size() > peak_writes) peak_writes = writes.size();
@@ -287,7 +335,7 @@ module cmap_axi_mem #(
       end
       if (writes.size() != 0 && !writes[0].timed && w_ends.size() != 0) begin
         writes[0].due = (w_ends[0] > writes[0].start ? w_ends[0] : writes[0].start) +
-            longint'(draw_latency());
+            longint'(writes[0].latency >= 0 ? writes[0].latency : draw_latency());
         if (writes[0].due < b_last_due) writes[0].due = b_last_due;
         b_last_due = writes[0].due;
         writes[0].timed = 1;

@@ -60,6 +60,7 @@ module tb_cmap_lane #(
   localparam logic [11:0] CM_BASE      = 12'h00C;
   localparam logic [31:0] CM_ID_VALUE  = 32'h504B_434D;
   localparam logic [11:0] PLX_CTRL     = 12'h004;
+  localparam int          CUTS_MAX     = 4;
 
   // final counter reads, in register order from 0x080
   localparam int COUNTERS = 11;
@@ -116,6 +117,7 @@ module tb_cmap_lane #(
   logic        tap_lost;
   logic        map_valid;
   logic [15:0] map_threshold;
+  logic        cm_tap_valid;
 
   assign trig = trig_pulse | (beat_trig & s_axis_tvalid & s_axis_tready);
 
@@ -196,7 +198,7 @@ module tb_cmap_lane #(
 `endif
       .clk          (clk),
       .rst_n        (cmap_rst_n),
-      .tap_valid    (tap_valid),
+      .tap_valid    (cm_tap_valid),
       .tap_range    (tap_range),
       .tap_level    (tap_level),
       .tap_first    (tap_first),
@@ -322,10 +324,21 @@ module tb_cmap_lane #(
   cmap_item_t  items[$];
   err_rule_t   rules[$];
   bit          mem_given;
+  int          cut_seq[CUTS_MAX];
+  int          cut_from[CUTS_MAX];
+  int          cuts;
   int          mem_lat_min;
   int          mem_lat_max;
   int          mem_ready_pct;
   int          mem_seed;
+
+  // A cut group reaches pk_cmap only up to a given beat, as when pk_cfar is
+  // reset partway through it. The detector itself runs on.
+  always_comb begin
+    cm_tap_valid = tap_valid;
+    for (int i = 0; i < CUTS_MAX; i++)
+      if (i < cuts && int'(tap_seq) == cut_seq[i] && int'(tap_range) >= cut_from[i]) cm_tap_valid = 1'b0;
+  end
 
   // ===========================================================================
   // Run state
@@ -413,7 +426,7 @@ module tb_cmap_lane #(
     $fclose(fd);
   endtask
 
-  // cmap.txt: CW, MEM, RERR, WERR and RST items
+  // cmap.txt: CW, MEM, LAT, DLY, RERR, WERR, TCUT and RST items
   task automatic load_cmap();
     int          fd;
     int          line_no;
@@ -437,6 +450,20 @@ module tb_cmap_lane #(
         if (fields == 2 && c.hold > 0) c.kind = "X";
       end else if (kind == "OPT") begin
         c.kind = "M";
+      end else if (kind == "LAT") begin
+        if ($sscanf(line, "LAT %s %d %d", c.label, c.hold, c.beats) == 3) c.kind = "L";
+      end else if (kind == "DLY") begin
+        if ($sscanf(line, "DLY %s %d %d %d", kind, bin, n, place) == 4 && (kind == "R" || kind == "W")) begin
+          c.kind = "M";
+          tb_cmap.u_mem.add_delay(kind == "R" ? "R" : "W", INDEX, bin, n, place);
+        end
+      end else if (kind == "TCUT") begin
+        if ($sscanf(line, "TCUT %d %d", bin, n) == 2 && cuts < CUTS_MAX) begin
+          c.kind = "M";
+          cut_seq[cuts]  = bin;
+          cut_from[cuts] = n;
+          cuts++;
+        end
       end else if (kind == "MEM") begin
         if ($sscanf(line, "MEM %d %d %d %d", mem_lat_min, mem_lat_max, mem_ready_pct, mem_seed) == 4) begin
           mem_given = 1;
@@ -590,6 +617,8 @@ module tb_cmap_lane #(
         end else begin
           cmap_reset(items[i].hold, 0, items[i]);
         end
+      end else if (items[i].kind == "L") begin
+        tb_cmap.u_mem.set_latency(items[i].hold, items[i].beats);
       end else begin
         cmap_access(1'b1, items[i].addr, items[i].data, 0, rdata, err);
       end
@@ -616,7 +645,7 @@ module tb_cmap_lane #(
   // Every tap beat is answered exactly PK_CMAP_LAT cycles later, and
   // map_valid is low in every other cycle.
   always @(posedge clk) begin
-    if (rst_n && tap_valid) begin
+    if (rst_n && cm_tap_valid) begin
       log_line($sformatf("T %0d %0d %0d %04h", cycle, tap_seq, tap_range, tap_level));
       tap_cycles.push_back(cycle + PK_CMAP_LAT);
     end
@@ -672,6 +701,47 @@ module tb_cmap_lane #(
 
   always @(posedge clk) begin
     if (plot_tvalid && plot_tready && plot_tlast) plots++;
+  end
+
+  // Every burst at its last R beat or its B response, with the cycle of its
+  // address handshake and whether any response was an error
+  longint      ar_issue [$];
+  logic [31:0] ar_addr  [$];
+  longint      aw_issue [$];
+  logic [31:0] aw_addr  [$];
+  bit          r_error;
+
+  always @(posedge clk) begin
+    if (!cmap_rst_n) begin
+      ar_issue.delete();
+      ar_addr.delete();
+      aw_issue.delete();
+      aw_addr.delete();
+      r_error = 0;
+    end else begin
+      if (m_axi_arvalid && m_axi_arready) begin
+        ar_issue.push_back(cycle);
+        ar_addr.push_back(m_axi_araddr);
+      end
+      if (m_axi_awvalid && m_axi_awready) begin
+        aw_issue.push_back(cycle);
+        aw_addr.push_back(m_axi_awaddr);
+      end
+      if (m_axi_rvalid && m_axi_rready && ar_issue.size() != 0) begin
+        if (m_axi_rresp != RESP_OKAY) r_error = 1;
+        if (m_axi_rlast) begin
+          log_line($sformatf("Q %0d R %08h %0d %0d", cycle, ar_addr[0], ar_issue[0], r_error));
+          void'(ar_issue.pop_front());
+          void'(ar_addr.pop_front());
+          r_error = 0;
+        end
+      end
+      if (m_axi_bvalid && m_axi_bready && aw_issue.size() != 0) begin
+        log_line($sformatf("Q %0d W %08h %0d %0d", cycle, aw_addr[0], aw_issue[0], m_axi_bresp != RESP_OKAY));
+        void'(aw_issue.pop_front());
+        void'(aw_addr.pop_front());
+      end
+    end
   end
 
   always @(posedge clk) begin
@@ -784,6 +854,7 @@ module tb_cmap_lane #(
     watchdog     = 100000;
     sink_pct     = 100;
     mem_given    = 0;
+    cuts         = 0;
     mem_lat_min  = 1;
     mem_lat_max  = 64;
     mem_ready_pct = 100;

@@ -16,6 +16,15 @@ class Items:
     def memory(self, lat_min, lat_max, ready_pct, seed):
         self.lines.append("MEM %d %d %d %d" % (lat_min, lat_max, ready_pct, seed))
 
+    def latency(self, label, lat_min, lat_max):
+        self.lines.append("LAT %s %d %d" % (label, lat_min, lat_max))
+
+    def delay(self, kind, bin_index, nth, cycles):
+        self.lines.append("DLY %s %d %d %d" % (kind, bin_index, nth, cycles))
+
+    def cut(self, seq, beats):
+        self.lines.append("TCUT %d %d" % (seq, beats))
+
     def read_error(self, bin_index, nth, beat=None):
         self.lines.append("RERR %d %d" % (bin_index, nth) + ("" if beat is None else " %d" % beat))
 
@@ -58,6 +67,7 @@ LOG_FIELDS = {
     "W": "dxxd",
     "C": "sd",
     "Z": "xx",
+    "Q": "dsxdd",
 }
 
 
