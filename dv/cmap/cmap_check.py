@@ -81,6 +81,7 @@ def check_instance(check, index, files, log):
     tag = "instance %d: " % index
     cells, summaries, infos = expected_cells(files)
     model = CmapModel("instance %d" % index)
+    model.traffic([tuple(fields) for fields in log.get("Q", [])])
 
     # groups from the tap beats
     groups, order = {}, []
@@ -182,7 +183,8 @@ class Returns:
     """Expected return of every tap beat.
 
     A reset of pk_cmap cuts the group that is open, so its returns from the
-    reset on are invalid even though the group was mapped.
+    reset on are invalid even though the group was mapped. A beat that the
+    testbench kept from pk_cmap has no return.
     """
 
     def __init__(self, groups, log):
@@ -195,7 +197,9 @@ class Returns:
         if g is None or not g.valid:
             return 0, 0
         tap = self.taps.get((seq, r))
-        if tap is not None and any(g.first <= x <= tap + RETURN_LATENCY for x in self.resets):
+        if tap is None:
+            return 0, 0
+        if any(g.first <= x <= tap + RETURN_LATENCY for x in self.resets):
             return 0, 0
         return 1, int(g.thresholds[r])
 

@@ -7,6 +7,17 @@ from . import arith, regs
 
 RESET_RELEASE = 2
 
+# The update takes at most a map cell per 4 cycles and a pipeline fill of
+# 16. An update must start within START_SLACK cycles of the later of its
+# visit's end and the unit becoming free, to allow for the last group's
+# accumulator writes and the hand-over.
+UPDATE_CYCLES_PER_WORD = 16
+UPDATE_FILL = 16
+START_SLACK = 24
+ROW_BYTES = 2048
+BURST_BYTES = 128
+BURST_WORDS = 16
+
 
 class Group:
     """One group seen on the tap, with what the probes said of it."""
@@ -55,6 +66,8 @@ class Visit:
         self.groups = []
         self.end = None             # 'update', 'none', 'drop' or None while open
         self.end_epoch = None
+        self.end_cycle = None
+        self.cleared_waiting = False
         self.k = 0
         self.probe_cycle = None
         self.read_error = 0
@@ -66,6 +79,22 @@ class Visit:
     @property
     def accumulated(self):
         return sum(1 for g in self.groups if g.accumulated)
+
+    @property
+    def words(self):
+        return (self.cells + 3) // 4
+
+    @property
+    def bursts(self):
+        return (self.words + BURST_WORDS - 1) // BURST_WORDS
+
+    @property
+    def address(self):
+        return arith.row_address(self.base, self.bin)
+
+    @property
+    def any_mapped(self):
+        return any(g.mapped for g in self.groups)
 
 
 class CmapModel:
@@ -86,7 +115,15 @@ class CmapModel:
         self.writes = []            # (probe cycle, address, words)
         self.resets = []
         self.era = 0
+        self.bursts = []            # (end cycle, R or W, address, issue cycle, error)
+        self._accesses = {}
+        self.epoch_start = {}
         self._reset_state(None)
+
+    def traffic(self, bursts):
+        """Every burst of the run, from the testbench's Q lines."""
+        self.bursts = sorted(bursts)
+        self._accesses = {}
 
     def _fail(self, text):
         self.errors.append("%s: %s" % (self.name, text))
@@ -104,7 +141,9 @@ class CmapModel:
         self.drop_due = False
         self.geometry = None
         self.expect_probes = []
+        self.probed = []
         self.released = None if cycle is None else cycle
+        self.epoch_start[(self.era, 0)] = -1 if cycle is None else cycle
 
     def reset(self, cycle, hold):
         self.era += 1
@@ -127,7 +166,7 @@ class CmapModel:
         if addr == regs.CTRL:
             self.values[regs.CTRL] = data & regs.CTRL_ENABLE
             if data & regs.CTRL_CLEAR:
-                self.epoch += 1
+                self._clear(cycle)
                 if self.open is not None:
                     if self._group_open(cycle):
                         self.drop_due = True
@@ -172,6 +211,7 @@ class CmapModel:
         if visit is None:
             return
         visit.end_epoch = self.epoch
+        visit.end_cycle = self.now
         visit.k = regs.k_of(self.values[regs.UPDATE])
         if how == "drop":
             visit.end = "drop"
@@ -211,7 +251,7 @@ class CmapModel:
         ab = regs.ab_of(self.values[regs.GEOM])
         geometry = (base, rs, ab, g.length, g.m)
         if self.geometry is not None and geometry != self.geometry:
-            self.epoch += 1
+            self._clear(g.first)
             self._close_open("drop")
         self.geometry = geometry
 
@@ -257,6 +297,104 @@ class CmapModel:
         g.visit = visit
         self.open_until = g.last
 
+    # -------------------------------------------------------------------------
+    # Row state of ended visits
+    # -------------------------------------------------------------------------
+    def _clear(self, cycle):
+        """CLEAR or a geometry change: drop the ended visits still reading."""
+        kept = []
+        for visit in self.expect_probes:
+            if self._row_state(visit, cycle)[0] == "reading":
+                visit.end = "drop"
+                visit.cleared_waiting = True
+            else:
+                kept.append(visit)
+        self.expect_probes = kept
+        self.epoch += 1
+        self.epoch_start[(self.era, self.epoch)] = cycle
+
+    def _source(self, visit):
+        """The latest visit before this one that updated its bin."""
+        source = None
+        for other in self.visits:
+            if other is visit:
+                break
+            if other.era == visit.era and other.bin == visit.bin and other.end == "update":
+                source = other
+        return source
+
+    def _access(self, kind, address, bursts):
+        """Row accesses as (issue, end, error), from the burst at the row start."""
+        key = (kind, address, bursts)
+        if key not in self._accesses:
+            rows, open_row = [], None
+            for end, direction, addr, issue, error in self.bursts:
+                if direction != kind or not address <= addr < address + ROW_BYTES:
+                    continue
+                index = (addr - address) // BURST_BYTES
+                if index == 0:
+                    open_row = [issue, None, error]
+                elif open_row is not None:
+                    open_row[2] |= error
+                if open_row is not None and index == bursts - 1:
+                    open_row[1] = end
+                    rows.append(tuple(open_row))
+                    open_row = None
+            self._accesses[key] = rows
+        return self._accesses[key]
+
+    def _write_end(self, visit):
+        """Cycle of the last response of the row write of an update."""
+        if visit.probe_cycle is None:
+            return None
+        for issue, end, _error in self._access("W", visit.address, visit.bursts):
+            if issue >= visit.probe_cycle:
+                return end
+        return None
+
+    def _row_state(self, visit, cycle):
+        """State of an ended visit's row at cycle, with the read that gave it.
+
+        'zero' for a row of count 0, 'pending' while the row waits for the
+        previous update of its bin, 'complete' or 'error' once its row has
+        arrived, from a buffer or its own read, and 'reading' before.
+        """
+        source = self._source(visit)
+        if source is None or source.end_epoch != visit.epoch:
+            return "zero", None
+        if source.write_error is not None and source.write_error < visit.start:
+            return "zero", None
+        written = self._write_end(source)
+        if source.probe_cycle is None or written is None or written >= visit.start:
+            return "pending", None
+        if visit.any_mapped:
+            return "complete", None
+        since = self.epoch_start.get((visit.era, visit.epoch), -1)
+        for read in self._access("R", visit.address, visit.bursts):
+            issue, end, error = read
+            if issue <= since or end < visit.start:
+                continue
+            if end >= cycle or issue >= cycle:
+                break
+            return ("error" if error else "complete"), read
+        return "reading", None
+
+    def _update_bound(self, visit):
+        """Latest start of a count-0 visit's update, or None when unknown."""
+        if any(start >= visit.start for start, _ in self.resets if start <= visit.probe_cycle):
+            return None
+        free = visit.end_cycle
+        earlier = [v for v in self.probed if v.era == visit.era]
+        if earlier:
+            last = earlier[-1]
+            free = max(free, last.probe_cycle + UPDATE_CYCLES_PER_WORD * last.words + UPDATE_FILL)
+        if len(earlier) > 1:
+            written = self._write_end(earlier[-2])
+            if written is None:
+                return None
+            free = max(free, written)
+        return free + START_SLACK
+
     def visit_probe(self, cycle, bin_index, groups, read_error):
         self.advance(cycle)
         if not self.expect_probes:
@@ -270,6 +408,28 @@ class CmapModel:
                        % (cycle, bin_index, groups, visit.bin, visit.accumulated))
         self.counters["CNT_VISITS"] += 1
         self.counters["CNT_ROWS_WR"] += 1
+        self._check_start(visit, cycle, read_error)
+        self.probed.append(visit)
+
+    def _check_start(self, visit, cycle, read_error):
+        """A row of count 0 is complete at once and a read's outcome is its visit's."""
+        if not self.bursts:
+            return
+        state, _read = self._row_state(visit, cycle)
+        if state == "zero":
+            if read_error:
+                self._fail("visit in bin %d of count 0 updated with a read error" % visit.bin)
+            bound = self._update_bound(visit)
+            if bound is not None and cycle > bound:
+                self._fail("update of the count-0 visit in bin %d (group %d) started at %d, "
+                           "ended at %d, expected by %d"
+                           % (visit.bin, visit.groups[0].seq, cycle, visit.end_cycle, bound))
+        elif state in ("complete", "error") and _read is not None:
+            if read_error != (state == "error"):
+                self._fail("visit in bin %d (group %d) updated with read error %d, its row read "
+                           "from %d to %d had %s"
+                           % (visit.bin, visit.groups[0].seq, read_error, _read[0], _read[1],
+                              "an error" if state == "error" else "none"))
 
     def read_error(self, cycle, bin_index):
         self.advance(cycle)

@@ -45,7 +45,8 @@ def ideal_log(folder):
     assert model.finish() == []
 
     by_seq = {g.seq: g for g in groups}
-    returns = cmap_check.Returns(by_seq, {})
+    taps = [(g.first + 8 * r, g.seq, r, level) for g in groups for r, level in enumerate(g.levels)]
+    returns = cmap_check.Returns(by_seq, {"T": taps})
     for g in groups:
         lines.append("G %d %d %d %d %d %d" % (g.first + 2, g.seq, g.bin, 1, int(g.valid), g.accumulated))
         for r, level in enumerate(g.levels):
