@@ -78,6 +78,7 @@ class MapCase:
         self.case = case or Case(name, seed, sink_ready_pct=100, watchdog=400000)
         self.rng = self.case.rng
         self.items = Items()
+        self.expect = []
         self.length = length
         self.m = m
         self.n = n
@@ -148,6 +149,9 @@ class MapCase:
         self.case.write(folder)
         self.items.save(os.path.join(folder, "cmap.txt"))
         write_groups(self.case, os.path.join(folder, "cmap_groups.txt"))
+        if self.expect:
+            with open(os.path.join(folder, "cmap_exp.txt"), "w") as f:
+                f.write("".join(line + "\n" for line in self.expect))
 
 
 def write_groups(case, path):
@@ -459,6 +463,120 @@ class Pair:
             write_groups(lane.case, os.path.join(folder, "cmap_groups%d.txt" % index))
 
 
+# -----------------------------------------------------------------------------
+# Rows of count 0, shared rows and clears behind slow rows
+# -----------------------------------------------------------------------------
+def cmap_zero_behind_read(seed):
+    c = MapCase("cmap_zero_behind_read", seed, rs=2, ab=6, k=1, learn=1, memory=(4, 40, 100))
+    c.scene.land((0, 21), (8, 40), 28)
+    for b in (0, 4, 10, 15, 20):
+        c.group(b, 0)
+    label = c.after(c.seq - 1)
+    c.items.latency(label, 500, 500)
+    c.items.delay("R", 4, 0, 1400)
+    for b in (4, 7, 0, 10, 15, 30):
+        c.group(b, 1)
+    return c
+
+
+def cmap_clear_zero_queue(seed):
+    c = land_scene(MapCase("cmap_clear_zero_queue", seed, learn=1, memory=(4, 4, 100)))
+    c.items.delay("W", 1, 0, 5000)
+    for b in (1, 2, 3, 4, 5):
+        c.group(b, 0)
+    c.map_write(cregs.CTRL, cregs.CTRL_ENABLE | cregs.CTRL_CLEAR, c.after(c.seq - 1))
+    c.rotate(2, 16, first_scan=1)
+    return c
+
+
+def cmap_clear_zero_behind_read(seed):
+    c = land_scene(MapCase("cmap_clear_zero_behind_read", seed, learn=1, memory=(4, 4, 100)))
+    for b in range(8):
+        c.group(b, 0)
+    c.items.delay("R", 3, 0, 3000)
+    for b in (3, 9, 12):
+        c.group(b, 1)
+    c.map_write(cregs.CTRL, cregs.CTRL_ENABLE | cregs.CTRL_CLEAR, c.after(c.seq - 1))
+    c.rotate(2, 16, first_scan=2)
+    return c
+
+
+def cmap_clear_cut_zero(seed):
+    c = land_scene(MapCase("cmap_clear_cut_zero", seed, learn=1, memory=(4, 4, 100)))
+    c.items.delay("W", 1, 0, 4000)
+    c.items.delay("R", 12, 0, 4000)
+    for b in (12, 1, 2, 12):
+        c.group(b, 0)
+    c.items.cut(c.seq - 1, 5)
+    for b in (5, 6):
+        c.group(b, 0)
+    c.map_write(cregs.CTRL, cregs.CTRL_ENABLE | cregs.CTRL_CLEAR, c.after(c.seq - 1))
+    c.rotate(2, 16, first_scan=1)
+    return c
+
+
+def cmap_clear_stale_prefetch(seed):
+    c = land_scene(MapCase("cmap_clear_stale_prefetch", seed, learn=1, memory=(4, 4, 100)))
+    for b in (2, 3, 4, 5):
+        c.group(b, 0)
+    c.items.delay("R", 4, 0, 4000)
+    for b in (2, 3):
+        c.group(b, 1)
+    c.map_write(cregs.CTRL, cregs.CTRL_ENABLE | cregs.CTRL_CLEAR, c.after(c.seq - 1))
+    for b in (4, 6):
+        c.group(b, 1)
+    c.map_write(cregs.CTRL, cregs.CTRL_ENABLE | cregs.CTRL_CLEAR, c.after(c.seq - 1))
+    c.rotate(2, 16, first_scan=2)
+    return c
+
+
+def cut_shared_row(name, seed, beats, read_latency, write_latency):
+    c = MapCase(name, seed, learn=1, memory=(4, 4, 100))
+    c.scene.land((3, 9), (0, LENGTH), 28)
+    for b in (4, 6, 8):
+        c.group(b, 0)
+    c.items.delay("W", 8, 0, write_latency)
+    c.items.delay("R", 6, 0, read_latency)
+    c.items.cut(c.seq, beats)
+    for b in (6, 6, 6, 4, 2):
+        c.group(b, 1)
+    c.expect.append("MAPPED %d" % (c.seq - 3))
+    c.rotate(2, 16, first_scan=2)
+    return c
+
+
+def cmap_cut_shared_row(seed):
+    return cut_shared_row("cmap_cut_shared_row", seed, 5, 558, 431)
+
+
+def cmap_cut_shared_late(seed):
+    return cut_shared_row("cmap_cut_shared_late", seed, 63, 558, 431)
+
+
+def cmap_clear_read_wait(seed):
+    c = land_scene(MapCase("cmap_clear_read_wait", seed, learn=1, memory=(4, 4, 100)))
+    for b in range(8):
+        c.group(b, 0)
+    c.items.delay("R", 3, 0, 3000)
+    for b in (3, 9):
+        c.group(b, 1)
+    c.map_write(cregs.CTRL, cregs.CTRL_ENABLE | cregs.CTRL_CLEAR, c.after(c.seq - 1))
+    c.rotate(2, 16, first_scan=2)
+    return c
+
+
+def cmap_geom_read_wait(seed):
+    c = land_scene(MapCase("cmap_geom_read_wait", seed, learn=1, memory=(4, 4, 100)))
+    for b in range(8):
+        c.group(b, 0)
+    c.items.delay("R", 3, 0, 3000)
+    for b in (3, 9):
+        c.group(b, 1)
+    c.map_write(cregs.GEOM, cregs.geom(1, 4), c.after(c.seq - 1))
+    c.rotate(2, 16, first_scan=2)
+    return c
+
+
 CASES = {
     "cmap_land_point": (cmap_land_point, 101),
     "cmap_moving_targets": (cmap_moving_targets, 102),
@@ -489,6 +607,15 @@ CASES = {
     "cmap_offset_max": (cmap_offset_max, 126),
     "cmap_count_max": (cmap_count_max, 127),
     "cmap_read_error_slow": (cmap_read_error_slow, 128),
+    "cmap_zero_behind_read": (cmap_zero_behind_read, 129),
+    "cmap_clear_zero_queue": (cmap_clear_zero_queue, 130),
+    "cmap_clear_zero_behind_read": (cmap_clear_zero_behind_read, 131),
+    "cmap_clear_cut_zero": (cmap_clear_cut_zero, 132),
+    "cmap_clear_stale_prefetch": (cmap_clear_stale_prefetch, 133),
+    "cmap_cut_shared_row": (cmap_cut_shared_row, 134),
+    "cmap_cut_shared_late": (cmap_cut_shared_late, 135),
+    "cmap_clear_read_wait": (cmap_clear_read_wait, 136),
+    "cmap_geom_read_wait": (cmap_geom_read_wait, 137),
 }
 
 
