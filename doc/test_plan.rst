@@ -1544,6 +1544,18 @@ mapped group is followed by mapped groups in its visit, no group is mapped
 from a row read with an error, and flagged and oversize groups are never
 accumulated. The rule that a group is unmapped only when its row was not
 complete at its first cell is checked in SystemVerilog by a bound checker.
+
+The model also reads every row burst from the log and checks three rules
+that depend on memory timing. The update of a visit whose row has count 0
+must start within 24 cycles of the later of the visit's end and the update
+unit becoming free, which is the previous update's start plus 16 cycles
+per row word and 16 more, or the last response of the row write before it.
+A visit that ended before a CLEAR or a geometry change and still waits for
+its on-demand read is dropped, and every other ended visit is updated after
+it. The read error that an update reports must be the outcome of the
+visit's row read, the first read of its row since the last clear that ends
+after the visit began, whether that read was the visit's own or one it
+shares with another buffer.
 The testbench counts the failures of its bound checkers and of the memory
 model, and its own pass line is printed only when there were none.
 
@@ -1568,6 +1580,12 @@ RERR <bin> <n> [<beat>]                   Error response on beat <beat> (default
                                           n-th row read of <bin>, counted from 0
 WERR <bin> <n> [<burst>]                  Error response on burst <burst> (default 0) of the
                                           n-th row write of <bin>
+LAT <label> <lat_min> <lat_max>           Memory latency from barrier <label> on
+DLY <R|W> <bin> <n> <cycles>              Latency of <cycles> for every burst of the n-th row
+                                          read (R) or write (W) of <bin>, counted from 0
+TCUT <seq> <beats>                        Only the first <beats> tap beats of group <seq>
+                                          reach ``pk_cmap``, as when ``pk_cfar`` is reset
+                                          during the group, so the next ``tap_first`` cuts it
 RST <label> <hold> [<beats>]              Reset ``pk_cmap`` and its memory port for <hold>
                                           cycles when <label> is reached. With <beats>, the
                                           reset waits for the next write burst and is
@@ -1599,6 +1617,9 @@ W <cycle> <addr hex> <data hex> <pslverr>                   APB write to ``pk_cm
 D <cycle> <seq> <range> <hit> <level hex> <threshold hex>   Decision port
 R <beat0 hex> <beat1 hex> <beat2 hex>                       Record on the report stream
 E <cycle> <R|W> <bin> <resp>                                Error response given, at its handshake
+Q <cycle> <R|W> <addr hex> <issue> <error>                  Last R beat or B response of a burst, with
+                                                            the cycle of its address handshake and 1
+                                                            when any response was not OKAY
 X <cycle>                                                   ``pk_cmap`` reset asserted
 P <cycle> <time base hex>                                   Trigger pulse seen by ``pk_cfar``, with
                                                             the time base it latches
@@ -1620,49 +1641,78 @@ N = 16 in CA mode, RS = 0, AB = 4, K = 1, LEARN = 2, OFFSET = 2.0, one group
 per bin, 16 bins per scan, CMAP_MODE 1 and a memory of 4 to 40 cycles with
 ready always high.
 
-====================  ============================================================================
-Case                  Stimulus
-====================  ============================================================================
-cmap_land_point       Land patches and a point return learned over 6 scans
-cmap_moving_targets   As cmap_land_point in CMAP_MODE 2, with three targets moving 3 to 6 cells a
-                      scan
-cmap_buoy_rs2         RS = 2, points in one range cell of a map cell, targets moving beside them
-cmap_sector_scan      Sector scan over bins 1 to 6 with a reversal at each end
-cmap_sector_slow      As cmap_sector_scan with a memory of 800 to 3,000 cycles, ready 60%
-cmap_staring          300 groups in one bin (past VISIT_MAX), K = 3
-cmap_enable_toggle    ENABLE cleared and set between two groups of one bin, three times
-cmap_stagger          Staggered repetition intervals of 1,300 to 2,100 cycles
-cmap_clear_geom       CLEAR mid-scan, then RS changed mid-scan, then BASE changed
-cmap_change_m         M changed from 1 to 2 mid-scan, CMAP_MODE 2
-cmap_change_l         L changed from 64 to 72 mid-scan
-cmap_short_sweeps     M = 2, short sweeps in land bins and a sweep without trigger, CMAP_MODE 2
-cmap_oversize         Two groups at L = 1,032 (1,032 map cells) between groups at L = 64
-cmap_read_error       Read errors on the third read of bin 3 and on beat 0 of the fourth of bin 9
-cmap_read_error_slow  As cmap_read_error with a memory of 1,500 to 3,000 cycles, ready 50%, and
-                      an error on beat 3 of the second read of bin 5, so that the errors fall
-                      on rows that a visit already holds
-cmap_write_error      Write errors on the second write of bin 4 and the third of bin 9
-cmap_learn_k7         K = 7, LEARN = 12, CMAP_MODE 2, 20 scans of 4 bins from a cleared map
-cmap_mode0            CMAP_MODE 0 with a moving target
-cmap_ab10             AB = 10, RS = 2, LEARN 1, bins 96 to 141 in steps of 3 and across the wrap
-cmap_k0               K = 0, LEARN 1, a moving target
-cmap_wrap             Scans across azimuth 0 (bins 12 to 15 and 0 to 3)
-cmap_step2            Bin steps of two
-cmap_slow_memory      Memory of 1,000 to 4,000 cycles, ready 30%
-cmap_reset_burst      ``pk_cmap`` reset after the fifth W beat of a row write mid-scan, and
-                      reconfigured from the first cycle after it
-cmap_reset_slow       As cmap_reset_burst with a memory of 200 to 900 cycles, ready 50%
-cmap_random_init      As cmap_land_point from random initial state
-cmap_two_instances    Two instances on one memory (RS 0 and AB 4, RS 2 and AB 5), the first
-                      reset mid-scan while the second runs
-cmap_offset_max       As cmap_land_point with OFFSET = 60.0, so that valid returns saturate
-cmap_count_max        Bins 2 and 3 visited alternately over 258 scans with LEARN 1, so that
-                      the count of both bins saturates at 255
-====================  ============================================================================
+===========================  ============================================================================
+Case                         Stimulus
+===========================  ============================================================================
+cmap_land_point              Land patches and a point return learned over 6 scans
+cmap_moving_targets          As cmap_land_point in CMAP_MODE 2, with three targets moving 3 to 6 cells a
+                             scan
+cmap_buoy_rs2                RS = 2, points in one range cell of a map cell, targets moving beside them
+cmap_sector_scan             Sector scan over bins 1 to 6 with a reversal at each end
+cmap_sector_slow             As cmap_sector_scan with a memory of 800 to 3,000 cycles, ready 60%
+cmap_staring                 300 groups in one bin (past VISIT_MAX), K = 3
+cmap_enable_toggle           ENABLE cleared and set between two groups of one bin, three times
+cmap_stagger                 Staggered repetition intervals of 1,300 to 2,100 cycles
+cmap_clear_geom              CLEAR mid-scan, then RS changed mid-scan, then BASE changed
+cmap_change_m                M changed from 1 to 2 mid-scan, CMAP_MODE 2
+cmap_change_l                L changed from 64 to 72 mid-scan
+cmap_short_sweeps            M = 2, short sweeps in land bins and a sweep without trigger, CMAP_MODE 2
+cmap_oversize                Two groups at L = 1,032 (1,032 map cells) between groups at L = 64
+cmap_read_error              Read errors on the third read of bin 3 and on beat 0 of the fourth of bin 9
+cmap_read_error_slow         As cmap_read_error with a memory of 1,500 to 3,000 cycles, ready 50%, and
+                             an error on beat 3 of the second read of bin 5, so that the errors fall
+                             on rows that a visit already holds
+cmap_write_error             Write errors on the second write of bin 4 and the third of bin 9
+cmap_learn_k7                K = 7, LEARN = 12, CMAP_MODE 2, 20 scans of 4 bins from a cleared map
+cmap_mode0                   CMAP_MODE 0 with a moving target
+cmap_ab10                    AB = 10, RS = 2, LEARN 1, bins 96 to 141 in steps of 3 and across the wrap
+cmap_k0                      K = 0, LEARN 1, a moving target
+cmap_wrap                    Scans across azimuth 0 (bins 12 to 15 and 0 to 3)
+cmap_step2                   Bin steps of two
+cmap_slow_memory             Memory of 1,000 to 4,000 cycles, ready 30%
+cmap_reset_burst             ``pk_cmap`` reset after the fifth W beat of a row write mid-scan, and
+                             reconfigured from the first cycle after it
+cmap_reset_slow              As cmap_reset_burst with a memory of 200 to 900 cycles, ready 50%
+cmap_random_init             As cmap_land_point from random initial state
+cmap_two_instances           Two instances on one memory (RS 0 and AB 4, RS 2 and AB 5), the first
+                             reset mid-scan while the second runs
+cmap_offset_max              As cmap_land_point with OFFSET = 60.0, so that valid returns saturate
+cmap_count_max               Bins 2 and 3 visited alternately over 258 scans with LEARN 1, so that
+                             the count of both bins saturates at 255
+cmap_zero_behind_read        RS = 2, AB = 6, LEARN 1. Bins 0, 4, 10, 15 and 20 learn, then a visit
+                             jumps to bin 4 with its read held 1,400 cycles, a visit in bin 7 of count
+                             0 follows, and visits jump to bins 0, 10 and 15 with a memory of 500
+                             cycles. The bin 7 update must start once the bin 4 update is done.
+cmap_clear_zero_queue        Visits in bins 1 to 4 of count 0, the write of bin 1 answered 5,000
+                             cycles late, then CLEAR. All four are updated after the clear.
+cmap_clear_zero_behind_read  A visit in bin 3 waits 3,000 cycles for its read, a visit in bin 9 of
+                             count 0 ends behind it, then CLEAR. Bin 3 is dropped and bin 9 updated.
+cmap_clear_cut_zero          Writes of bin 1 and the read of the cut group's bin 12 held 4,000
+                             cycles, the group cut after 5 beats by a group in bin 5 of count 0,
+                             then CLEAR. The bin 5 visit is updated after the clear.
+cmap_clear_stale_prefetch    The prefetch of bin 4 held 4,000 cycles, CLEAR, a visit in bin 4 of
+                             count 0 while that read is in flight, then a second CLEAR. The bin 4
+                             visit is updated after the second clear.
+cmap_cut_shared_row          Bin 8 of count 0 written with a late response, a reversal into bin 6
+                             read on demand to 8 cycles before a cut after the fifth beat, by a
+                             group again in bin 6, and the response of bin 8 3 cycles after the cut.
+                             The visit after the cut takes the row from the cut visit's buffer, and
+                             its second group must be mapped.
+cmap_cut_shared_late         As cmap_cut_shared_row with the cut after the 63rd beat, 94 cycles
+                             before the cutting ``tap_first``
+cmap_clear_read_wait         A visit in bin 3 ended while its read is held 3,000 cycles, then CLEAR.
+                             The visit is dropped.
+cmap_geom_read_wait          As cmap_clear_read_wait with RS changed in place of CLEAR
+===========================  ============================================================================
 
 ``cmap_two_instances`` resets the first instance in the cycle after the AW
 handshake of a row write, so the interconnect must complete the cut burst to
 the shared memory and drop its response.
+
+``pk_cfar`` sends at least 94 cycles from the last beat it sends of a group
+to the next ``tap_first`` at L = 64, the shortest sweep, so a cut group's
+successor cannot come 40 to 60 cycles after its last beat in this
+testbench. ``cmap_cut_shared_late`` comes nearest.
 
 10.5 Cover points
 -----------------
@@ -1690,6 +1740,9 @@ count_saturated        cmap_count_max         Update from count 255
 reset_mid_burst        cmap_reset_burst       Reset with a write burst outstanding
 threshold_saturated    cmap_offset_max        Return of 0xFFFF
 map_used               cmap_land_point        Decision with the MAP bit set
+zero_behind_read       cmap_zero_behind_read  Visit of count 0 ended while a row read is open
+cut_same_bin           cmap_cut_shared_row    Group cut by a group in the same bin
+clear_read_open        cmap_clear_read_wait   CLEAR while a row read is open
 =====================  =====================  ==============================================
 
 10.6 Formal properties
