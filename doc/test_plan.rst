@@ -1549,7 +1549,8 @@ The model also reads every row burst from the log and checks three rules
 that depend on memory timing. The update of a visit whose row has count 0
 must start within 24 cycles of the later of the visit's end and the update
 unit becoming free, which is the previous update's start plus 16 cycles
-per row word and 16 more, or the last response of the row write before it.
+per row word and 16 more, the last response of the row write before it, or
+the clear that dropped a visit ended before it.
 A visit that ended before a CLEAR or a geometry change and still waits for
 its on-demand read is dropped, and every other ended visit is updated after
 it. The read error that an update reports must be the outcome of the

@@ -68,6 +68,7 @@ class Visit:
         self.end_epoch = None
         self.end_cycle = None
         self.cleared_waiting = False
+        self.held_until = None      # clear that dropped a visit ended before it
         self.k = 0
         self.probe_cycle = None
         self.read_error = 0
@@ -302,12 +303,15 @@ class CmapModel:
     # -------------------------------------------------------------------------
     def _clear(self, cycle):
         """CLEAR or a geometry change: drop the ended visits still reading."""
-        kept = []
+        kept, dropped = [], False
         for visit in self.expect_probes:
             if self._row_state(visit, cycle)[0] == "reading":
                 visit.end = "drop"
                 visit.cleared_waiting = True
+                dropped = True
             else:
+                if dropped:
+                    visit.held_until = cycle
                 kept.append(visit)
         self.expect_probes = kept
         self.epoch += 1
@@ -383,7 +387,7 @@ class CmapModel:
         """Latest start of a count-0 visit's update, or None when unknown."""
         if any(start >= visit.start for start, _ in self.resets if start <= visit.probe_cycle):
             return None
-        free = visit.end_cycle
+        free = max(visit.end_cycle, visit.held_until or 0)
         earlier = [v for v in self.probed if v.era == visit.era]
         if earlier:
             last = earlier[-1]
