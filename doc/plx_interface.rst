@@ -729,7 +729,10 @@ end of cycle 3. This holds when its previous take was at least 8 cycles
 before cycle 2, unless the pass reads or writes the plot storage in cycle 1
 or returns an id in cycle 2, which a flush that starts in cycle 3 or later
 never does. A close in cycle 3 therefore finds the queue full and is
-dropped, and a close in cycle 4 takes the freed entry.
+dropped, and a close in cycle 4 takes the freed entry. A flush that closes a
+plot in cycle 2 returns that plot's id in the same cycle, because the close
+is dropped. Such a flush holds the free until its last close, so each of its
+closes into the full queue is dropped.
 
 CNT_PLOT_FULL is placed with the following arrangement. PLOT_MAX plots are
 open, no sweep is in progress, no flush is due and the input FIFO is empty.
