@@ -4,11 +4,11 @@
 """Case folder written for one scene. Every file is plain text, one item a
 line, with '#' starting a comment line.
 
-params.txt     ``<key> <decimal value>`` (seed, plot_max, records, beats,
-               plots, sink_ready_pct, sink_stall_from, sink_stall_until,
-               and where a case needs them reset_at, watchdog and
-               report_held). Comment lines say what a case leaves
-               unchecked.
+params.txt     ``<key> <signed decimal value>`` (seed, plot_max, records,
+               beats, plots, sink_ready_pct, sink_stall_from,
+               sink_stall_until, and where a case needs them reset_at,
+               watchdog and report_held). Comment lines say what a case
+               leaves unchecked.
 rec_in.txt     The input record beats in order, ``<16 hex digits> <tlast>``.
                A line ``@ <cycle>`` before a beat holds s_axis_tvalid low
                until that cycle, counted from the first cycle after reset
@@ -45,13 +45,11 @@ EDGE_MARGIN = 16
 SWEEP_START_LAG = 7
 
 # Event cycles of the same specification, Section 7.2: a counter increments
-# COUNT_LAG cycles after the tlast beat of its record, a flush from idle
+# COUNT_LAG cycles after the tlast beat of its record, and a flush from idle
 # closes its first plot FLUSH_CLOSE_LAG cycles after the access cycle of the
-# FLUSH write, and the head entry of a full close queue is freed at the end of
-# cycle QUEUE_FREE_LAG after the tlast beat of a plot record.
+# FLUSH write.
 COUNT_LAG = 2
 FLUSH_CLOSE_LAG = 2
-QUEUE_FREE_LAG = 3
 
 
 class RaceAnchor(str):
@@ -169,7 +167,7 @@ def scene_folder(scene):
                     folder.params[key] = int(anchor[1:])
                 model.stall_sink(bool(value))
             elif name == "SENT":
-                model.send_one()
+                model.send_one(value)
             elif name == "IDLE":
                 assert offered[index] - offered[index - 1] > STALL_IDLE + 1000
                 model.stall_input()

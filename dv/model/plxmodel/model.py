@@ -16,6 +16,12 @@ enough apart for the report path to have taken every plot it can, which
 the scenes that stall the sink arrange. A held plot counts as reported,
 and sets IRQ_STATUS.PLOT, only when its record has left, one at a time by
 send_one or all at once when the sink is released.
+
+The one place where closes meet a take cycle by cycle is a flush against a
+full close queue, just after a held record has left. send_one then gives
+the cycle of the flush's first close after that record's m_axis_tlast
+beat, and the flush closes one plot per cycle against the free of the head
+entry.
 """
 from copy import copy
 from dataclasses import dataclass, field
@@ -33,6 +39,15 @@ AGE_MAX = 31
 SEQ_MOD = 1 << 16
 REPORT_HELD = 2
 LOST_MAX = 0xFFFF
+
+# Cycles after the m_axis_tlast beat that frees a full close queue. The head
+# is taken in TAKE_CYCLE and freed at the end of QUEUE_FREE_LAG, unless the
+# pass returns an id in HOLD_CYCLE. The next take is at least REPORT_SLOT
+# cycles later, so no close up to TAKE_CYCLE + REPORT_SLOT sees a second free.
+TAKE_CYCLE = 2
+HOLD_CYCLE = 2
+QUEUE_FREE_LAG = 3
+REPORT_SLOT = 8
 
 
 def signed16(value):
@@ -148,6 +163,7 @@ class Extractor:
         self.sink_stalled = False
         self.lost_queued = 0
         self.lost_carried = 0
+        self.take_lag = None
 
         self.sweep = None
         self.last_ended = None
@@ -209,6 +225,7 @@ class Extractor:
 
     def stall_sink(self, stalled):
         """Hold or release the plot sink. A release lets every plot out."""
+        assert self.take_lag is None, "a placed take waits for its flush"
         self.sink_stalled = stalled
         if not stalled:
             self.held = 0
@@ -216,11 +233,17 @@ class Extractor:
                 self._sent()
         self._report()
 
-    def send_one(self):
-        """The sink takes the oldest held record and stalls again."""
+    def send_one(self, close_lag=None):
+        """The sink takes the oldest held record and stalls again.
+
+        With close_lag the next flush closes its first plot close_lag cycles
+        after the record's m_axis_tlast beat, and the take that the record
+        makes room for is placed against its closes.
+        """
         assert self.sink_stalled and self.unsent, "no held record to send"
         self.held -= 1
         self._sent()
+        self.take_lag = close_lag
         self._report()
 
     def _sent(self):
@@ -584,10 +607,27 @@ class Extractor:
     # Close, flush and report
     # -------------------------------------------------------------------------
     def _flush(self):
-        for plot in self.open:
+        lag = self.take_lag
+        free_at = QUEUE_FREE_LAG
+        for index, plot in enumerate(self.open):
             if plot.age == 0 and self.previous_incomplete:
                 plot.flags |= pf.INCOMPLETE
+            if lag is not None:
+                cycle = lag + index
+                if self.take_lag is not None and cycle > free_at:
+                    self._take_placed()
+                if self.take_lag is None and cycle > TAKE_CYCLE + REPORT_SLOT \
+                        and len(self.queue) >= self.plot_max:
+                    raise ValueError("flush close in cycle %d after the free, where the "
+                                     "next free is not given" % cycle)
+
+                # A close dropped in HOLD_CYCLE returns its id, and the
+                # returns of the closes after it hold the free until the last.
+                if cycle == HOLD_CYCLE and len(self.queue) >= self.plot_max:
+                    free_at = max(free_at, lag + len(self.open) - 1)
             self._close(plot, pf.FLUSHED, None)
+        if self.take_lag is not None:
+            self._take_placed()
         self.open = []
         self.boundaries = {}
         self.flush_pending = False
@@ -610,8 +650,14 @@ class Extractor:
         self.lost_queued = 0
         self._report()
 
+    def _take_placed(self):
+        self.take_lag = None
+        self._report()
+
     def _report(self):
         """Take plots from the close queue as far as the sink allows."""
+        if self.take_lag is not None:
+            return
         while self.queue:
             if self.sink_stalled and self.held >= REPORT_HELD:
                 return

@@ -12,9 +12,8 @@ threshold BASE.
 from dataclasses import dataclass, field
 
 from . import casefile, regs
-from .casefile import (COUNT_LAG, FLUSH_CLOSE_LAG, QUEUE_FREE_LAG, SWEEP_START_LAG,
-                       RaceAnchor)
-from .model import REPORT_HELD
+from .casefile import COUNT_LAG, FLUSH_CLOSE_LAG, SWEEP_START_LAG, RaceAnchor
+from .model import QUEUE_FREE_LAG, REPORT_HELD
 from .plot import BEATS as PLOT_BEATS
 from .records import BEATS, FLAG_MERGED, FLAG_OVERFLOW, StreamBuilder, Summary
 from .scene import (CircularScan, Scene, SectorScan, Target, TimeBase,
@@ -76,6 +75,8 @@ SEEDS = {
     "plx_seal_walk":        7150,
     "plx_seal_new_cut":     7151,
     "plx_flush_many_at_free": 7152,
+    "plx_flush_many_before_free": 7153,
+    "plx_flush_many_early": 7154,
 }
 
 # Review rows that each scene covers
@@ -133,7 +134,9 @@ class PlxScene:
     model at that point. SINK stalls (1) or releases (0) the plot sink,
     halfway between stamped records or, with a ``c<n>`` anchor, from cycle n
     (a stall) or after cycle n (a release). SENT tells the model that the
-    oldest held record has left the stalled sink. IDLE marks an input pause
+    oldest held record has left the stalled sink, and a value other than
+    None is the cycle of the next flush's first close after that record's
+    m_axis_tlast beat. IDLE marks an input pause
     long enough for the open sweep to stall, between stamped records.
     closing holds (name, value) events issued at the end, after the counters
     are read. notes go into params.txt as comments.
@@ -1337,15 +1340,15 @@ def plx_count_read(seed=SEEDS["plx_count_read"]):
 
 
 def close_free(name, seed, offset, plot_max=8, opened=1):
-    """A flushed close one cycle before, in or one cycle after a queue entry is freed.
+    """Flushed closes from `offset` cycles after the cycle in which a queue entry is freed.
 
     With the sink stalled, PLOT_MAX + REPORT_HELD closes fill the report
-    path and the close queue while a target stays open. The sink is then
-    released, so the held record leaves and its tlast beat frees the head
-    entry QUEUE_FREE_LAG cycles later. FLUSH is written so that the flush
-    closes the open plot at the free plus `offset`. A close before or at
-    the free is dropped, and one after it takes the freed entry. A later
-    target closes at the end and carries any drop in its lost count.
+    path and the close queue while `opened` targets stay open. The sink is
+    then released, so the held record leaves and its tlast beat frees the
+    head entry at the end of cycle QUEUE_FREE_LAG. FLUSH is written so that
+    the flush closes its first plot at the free plus `offset`. The model
+    places the closes against the free, and a later target closes at the
+    end and carries the drops after the last queued close in its lost count.
     """
     build = StreamBuilder(seq=0x6200, azimuth=0x5800, cells=1024)
     lead_in(build)
@@ -1359,9 +1362,8 @@ def close_free(name, seed, offset, plot_max=8, opened=1):
     until = records[flush - 1].cycle + DRAIN_GAP // 2
     last_beat = until + PLOT_BEATS
     write = last_beat + QUEUE_FREE_LAG + offset - FLUSH_CLOSE_LAG
-    events = [(stall, None, "SINK", 1)]
-    if offset > 0:
-        events.append((flush, None, "SENT", 0))
+    events = [(stall, None, "SINK", 1),
+              (flush, None, "SENT", QUEUE_FREE_LAG + offset)]
     events += [(flush, RaceAnchor("c%d" % (write - ACCESS_LAG)), "CTRL",
                 regs.CTRL_ENABLE | regs.CTRL_FLUSH),
                (flush, RaceAnchor("c%d" % until), "SINK", 0)]
@@ -1387,10 +1389,21 @@ def plx_flush_many_at_free(seed=SEEDS["plx_flush_many_at_free"]):
 
     The closes fall in cycles 3 to 6 after the tlast beat, so the first is
     dropped, the second takes the freed entry and the last two are dropped.
-    The model closes a flush at once and frees the entry after it, so it
-    drops all four.
     """
     return close_free("plx_flush_many_at_free", seed, 0, opened=4)
+
+
+def plx_flush_many_before_free(seed=SEEDS["plx_flush_many_before_free"]):
+    """Four plots flushed from cycle 2 after the tlast beat, so all four are dropped."""
+    return close_free("plx_flush_many_before_free", seed, -1, opened=4)
+
+
+def plx_flush_many_early(seed=SEEDS["plx_flush_many_early"]):
+    """Four plots flushed in cycles 1 to 4 after the tlast beat, so all four are dropped.
+
+    The FLUSH write has its access cycle one cycle before the tlast beat.
+    """
+    return close_free("plx_flush_many_early", seed, -2, opened=4)
 
 # -----------------------------------------------------------------------------
 # Plots taken with their live boundary
@@ -1509,6 +1522,6 @@ def plx_seal_new_cut(seed=SEEDS["plx_seal_new_cut"]):
 
 # Named cases that fail on the RTL run in test-plx alone until they pass,
 # because coverage-plx fails on any failing run.
-FAILING = ("plx_flush_many_at_free",)
+FAILING = ("plx_flush_many_before_free",)
 
 SCENES = {name: globals()[name] for name in SEEDS}

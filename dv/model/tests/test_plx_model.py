@@ -144,6 +144,54 @@ def test_flush_and_enable():
     assert len(model.plots) == 2 and model.counters["CNT_RECORDS"] == 6
 
 
+def full_queue(opened, plot_max=8):
+    """PLOT_MAX + 2 closes into a stalled sink, with `opened` plots left open."""
+    model = Extractor(plot_max)
+    model.write("GAP_AZ", 0)
+    model.write("CTRL", regs.CTRL_ENABLE)
+    build = StreamBuilder(seq=0)
+    build.sweep([])
+    model.records(build.records)
+    model.stall_sink(True)
+    for k in range(plot_max + 2):
+        build.records = []
+        build.sweep(row(100 + 8 * k, (6.0,)))
+        model.records(build.records)
+    build.records = []
+    build.sweep([cell for k in range(opened) for cell in row(600 + 10 * k, (6.0,))])
+    model.records(build.records)
+    assert len(model.queue) == plot_max and model.held == 2 and len(model.open) == opened
+    return model
+
+
+@pytest.mark.parametrize("lag, opened, queued", [
+    (0, 2, None), (0, 3, None), (1, 1, None), (1, 4, None), (2, 1, None), (2, 2, None),
+    (2, 3, None), (2, 4, None), (3, 1, None), (3, 4, 1), (4, 1, 0), (4, 3, 0), (5, 2, 0)])
+def test_flush_against_queue_free(lag, opened, queued):
+    """A flush with a close in cycle 2 after the freeing tlast beat keeps the queue full.
+
+    Otherwise the head entry is freed at the end of cycle 3, and the first
+    close after it takes the entry.
+    """
+    model = full_queue(opened)
+    model.send_one(lag)
+    model.write("CTRL", regs.CTRL_ENABLE | regs.CTRL_FLUSH)
+    flushed = [plot.low for plot in model.closes[-opened:]]
+    queued_lows = [entry[0].low for entry in model.queue]
+    expected = [] if queued is None else [600 + 10 * queued]
+    assert [low for low in flushed if low in queued_lows] == expected
+    assert model.counters["CNT_DROPPED"] == opened - len(expected)
+    assert len(model.queue) == 7 + len(expected) and model.held == 2
+
+
+def test_flush_past_known_free():
+    """A flush that still closes into a full queue after cycle 10 has no outcome to model."""
+    model = full_queue(4)
+    model.send_one(8)
+    with pytest.raises(ValueError):
+        model.write("CTRL", regs.CTRL_ENABLE | regs.CTRL_FLUSH)
+
+
 def test_configuration_range_checks():
     model = Extractor()
     assert model.write("GAP_R", 4) == 1 and model.settings["GAP_R"] == 1
@@ -273,4 +321,4 @@ def test_scene_folder_writes(name, tmp_path):
     closing = sum(name == "READ" for name, _ in scene.closing)
     assert len(reads) == len(regs.COUNTERS) + 2 + closing
     params = [l.split() for l in open(tmp_path / "params.txt") if not l.startswith("#")]
-    assert all(len(f) == 2 and f[1].isdigit() for f in params)
+    assert all(len(f) == 2 and f[1].lstrip("-").isdigit() for f in params)

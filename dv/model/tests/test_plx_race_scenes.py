@@ -8,6 +8,7 @@ import pytest
 from plxmodel import casefile, regs, scenes
 from plxmodel import plot as plot_fields
 from plxmodel.casefile import RaceAnchor, scene_folder
+from plxmodel.model import QUEUE_FREE_LAG
 from plxmodel.records import BEATS
 
 
@@ -134,14 +135,17 @@ def test_count_read_sides():
 
 @pytest.mark.parametrize("name, offset, dropped", [("plx_close_before_free", -1, 1),
                                                    ("plx_close_at_free", 0, 1),
-                                                   ("plx_close_after_free", 1, 0)])
+                                                   ("plx_close_after_free", 1, 0),
+                                                   ("plx_flush_many_early", -2, 4),
+                                                   ("plx_flush_many_before_free", -1, 4),
+                                                   ("plx_flush_many_at_free", 0, 3)])
 def test_close_free_outcome(name, offset, dropped):
     scene = scenes.SCENES[name]()
     _, counters, folder = outcome(scene)
     assert counters["CNT_DROPPED"] == dropped
-    assert folder.plots[-1].lost == dropped
+    assert sum(plot.lost for plot in folder.plots) == dropped
     assert scene.params["flush_tlast_gap"] == 1 + offset
     stall_until = folder.params["sink_stall_until"]
     write = next(int(event[1][1:]) for event in scene.events if event[2] == "CTRL")
     close = write + scenes.ACCESS_LAG + casefile.FLUSH_CLOSE_LAG
-    assert close == stall_until + plot_fields.BEATS + casefile.QUEUE_FREE_LAG + offset
+    assert close == stall_until + plot_fields.BEATS + QUEUE_FREE_LAG + offset

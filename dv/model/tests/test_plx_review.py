@@ -221,3 +221,21 @@ def test_x18_reset_inside_traffic():
     assert record.cycle - scene.records[position - 4].cycle < 200
     assert scene.ready_pct < 100
     assert model.plots[0].flags == pf.INCOMPLETE and model.plots[0].range_min == 150
+
+
+# -----------------------------------------------------------------------------
+# Rework rows
+# -----------------------------------------------------------------------------
+def test_x22_flush_at_queue_free():
+    """Four flushed closes from cycle 1, 2 or 3 after the tlast beat that frees the queue."""
+    for name, first in (("plx_flush_many_early", 1), ("plx_flush_many_before_free", 2)):
+        scene, model = scene_model(name)
+        assert scene.params["flush_tlast_gap"] == first - 2
+        assert model.counters["CNT_DROPPED"] == 4
+        assert not any(600 <= p.range_min < 700 for p in model.plots)
+        assert model.plots[-1].range_min == 700 and model.plots[-1].lost == 4
+    _, model = scene_model("plx_flush_many_at_free")
+    assert model.counters["CNT_DROPPED"] == 3
+    taken, last = model.plots[-2:]
+    assert (taken.range_min, taken.lost, taken.flags) == (610, 1, pf.FLUSHED)
+    assert (last.range_min, last.lost) == (700, 2)

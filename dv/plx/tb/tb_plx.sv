@@ -194,7 +194,8 @@ module tb_plx;
     expect_flush_races  = '{-1, -1};
     expect_waiting_flushes = -1;
     expect_count_reads  = '{-1, -1, -1};
-    flush_tlast_gap     = -1;
+    flush_tlast_gap     = 0;
+    flush_tlast_race    = 0;
     reset_at            = -1;
     expect_pass_end_flushes = 0;
     expect_flush_end_clears = 0;
@@ -221,7 +222,10 @@ module tb_plx;
         "count_read_before":   expect_count_reads[0] = value;
         "count_read_at":       expect_count_reads[1] = value;
         "count_read_after":    expect_count_reads[2] = value;
-        "flush_tlast_gap":     flush_tlast_gap = value;
+        "flush_tlast_gap": begin
+          flush_tlast_gap  = value;
+          flush_tlast_race = 1;
+        end
         "reset_at":            reset_at = value;
         "flush_pass_end_min":  expect_pass_end_flushes = value;
         "flush_end_clear_min": expect_flush_end_clears = value;
@@ -798,18 +802,22 @@ module tb_plx;
   // ===========================================================================
   // Both are placed from the ports alone. An input counter increments two
   // cycles after the tlast beat of its record, and CNT_REPORTED in the cycle
-  // of the m_axis_tlast beat.
+  // of the m_axis_tlast beat. A FLUSH write may have its access cycle from
+  // one cycle before an m_axis_tlast beat (gap -1) to two cycles after it.
   localparam int COUNT_LAG = 2;
 
   int                 count_reads[3];
   int                 expect_count_reads[3];
   int                 flush_tlast_gap;
+  bit                 flush_tlast_race;
   int                 flush_tlast_races;
   logic [COUNT_LAG:0] in_last_seen;
   logic [2:0]         out_last_seen;
   logic               read_setup;
   logic               input_count_read;
   logic               port_flush_write;
+  logic               port_flush_write_d1;
+  logic               out_last;
 
   assign read_setup       = psel && !penable && !pwrite;
   assign input_count_read = read_setup && (paddr == PLX_REG_CNT_RECORDS || paddr == PLX_REG_CNT_SWEEPS ||
@@ -817,13 +825,17 @@ module tb_plx;
   assign port_flush_write = psel && penable && pready && pwrite && !pslverr && paddr == PLX_REG_CTRL &&
                             pwdata[PLX_CTRL_FLUSH];
 
+  assign out_last = m_axis_tvalid && m_axis_tready && m_axis_tlast;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      in_last_seen  <= '0;
-      out_last_seen <= '0;
+      in_last_seen        <= '0;
+      out_last_seen       <= '0;
+      port_flush_write_d1 <= 1'b0;
     end else begin
-      in_last_seen  <= {in_last_seen[COUNT_LAG-1:0], s_axis_tvalid && s_axis_tready && s_axis_tlast};
-      out_last_seen <= {out_last_seen[1:0], m_axis_tvalid && m_axis_tready && m_axis_tlast};
+      in_last_seen        <= {in_last_seen[COUNT_LAG-1:0], s_axis_tvalid && s_axis_tready && s_axis_tlast};
+      out_last_seen       <= {out_last_seen[1:0], out_last};
+      port_flush_write_d1 <= port_flush_write;
       if (active) begin
         for (int gap = 0; gap < 3; gap++) begin
           if (input_count_read && in_last_seen[COUNT_LAG+gap-2]) begin
@@ -837,9 +849,9 @@ module tb_plx;
           $display("COUNT run cycle %0d: read of CNT_REPORTED in the cycle of its increment",
                    run_cycle - base_cycle);
         end
-        if (port_flush_write && flush_tlast_gap >= 0 &&
-            (flush_tlast_gap == 0 ? m_axis_tvalid && m_axis_tready && m_axis_tlast :
-                                    out_last_seen[flush_tlast_gap-1])) begin
+        if (flush_tlast_race && (flush_tlast_gap < 0 ? port_flush_write_d1 && out_last :
+                                 port_flush_write && (flush_tlast_gap == 0 ? out_last :
+                                                                             out_last_seen[flush_tlast_gap-1]))) begin
           flush_tlast_races++;
           $display("COUNT run cycle %0d: FLUSH written at gap %0d after an m_axis_tlast beat",
                    run_cycle - base_cycle, flush_tlast_gap);
@@ -857,7 +869,7 @@ module tb_plx;
       if (expect_count_reads[i] >= 0 && count_reads[i] != expect_count_reads[i])
         fail($sformatf("%0d counter reads %s the cycle of an increment, the case places %0d", count_reads[i],
                        names[i], expect_count_reads[i]));
-    if (flush_tlast_gap >= 0 && flush_tlast_races != 1)
+    if (flush_tlast_race && flush_tlast_races != 1)
       fail($sformatf("%0d FLUSH writes %0d cycles after an m_axis_tlast beat, the case places 1",
                      flush_tlast_races, flush_tlast_gap));
   endtask
