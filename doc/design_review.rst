@@ -417,17 +417,17 @@ flush take one cycle per plot.
        specification leaves out the first arrangement (a pass that returns
        an id in cycle 2) without giving its outcome, so the lost counts of
        a flush that starts within two cycles of a record's end cannot be
-       predicted. The model closes a flush at once, so it cannot check the
-       second arrangement either.
+       predicted, and a model that closes a flush at once cannot check the
+       second arrangement.
      - Low
-     - Open. Section 7.2 must state when the entry is freed while the pass
-       returns ids in consecutive cycles, or the id pool must take the
-       report path's return ahead of its spill so that the free keeps
-       cycle 3. The model needs a queue free between two closes of one
-       flush.
-     - ``plx_flush_many_at_free``, a known failure of the model. The first
-       arrangement was run once for this review at PLOT_MAX 8 and was not
-       kept, because the specification gives no outcome to check
+     - Section 7.2 states that a flush that closes a plot in cycle 2 holds
+       the free until its last close, so each of its closes into the full
+       queue is dropped. The model closes a flush one plot per cycle against
+       the free.
+     - ``plx_flush_many_early`` (closes in cycles 1 to 4) and
+       ``plx_flush_many_at_free`` (cycles 3 to 6).
+       ``plx_flush_many_before_free`` (cycles 2 to 5) is a known failure of
+       the RTL, which frees the entry at the end of cycle 3 for that flush
    * - X23
      - None shown for the rework. The cases worked through were a FLUSH at
        the end of a pass, a flush of a list of one plot written in the

@@ -1331,15 +1331,24 @@ the held record. A FLUSH write from idle closes the open plot in cycle 2, 3
 or 4 after that beat. The close in cycle 2 or 3 is dropped, so CNT_DROPPED
 reads 1 and the plot closed by the final flush carries a lost count of 1.
 The close in cycle 4 takes the freed entry and is reported with FLUSHED. The
-testbench checks that the FLUSH write has its access cycle 0, 1 or 2 cycles
-after an ``m_axis_tlast`` beat. The cover point ``c_plx_close_at_free`` is
-hit by a close, queued or dropped, in the cycle of the free.
+cover point ``c_plx_close_at_free`` is hit by a close, queued or dropped, in
+the cycle of the free.
 
-``plx_flush_many_at_free`` flushes four plots in the same arrangement, from
-cycle 3. The RTL drops the first, queues the second in the freed entry with
-a lost count of 1 and drops the last two, as Section 7.2 gives. The model
-closes a flush at once and drops all four, so the case is a known failure
-until the model can free an entry inside a flush.
+``plx_flush_many_early``, ``plx_flush_many_before_free`` and
+``plx_flush_many_at_free`` flush four plots in the same arrangement, from
+cycle 1, 2 or 3 after the beat. A flush that closes a plot in cycle 2 holds
+the free until its last close, so the first two cases drop all four plots,
+and the plot closed by the final flush carries a lost count of 4. From
+cycle 3 the first close is dropped, the second takes the freed entry with a
+lost count of 1 and the last two are dropped. The model closes such a flush
+one plot per cycle against the free. ``plx_flush_many_before_free`` is a
+known failure of the RTL, which frees the entry at the end of cycle 3 and
+queues the plot closed in cycle 4.
+
+The testbench checks that the FLUSH write of each of these six cases has its
+access cycle at the gap that the case places from an ``m_axis_tlast`` beat.
+The gap is one cycle before the beat for ``plx_flush_many_early`` and 0, 1
+or 2 cycles after it for the others.
 
 9.8 Report path, capacity and input timing
 ------------------------------------------
