@@ -19,6 +19,7 @@ CEN_VFLAGS ?=
 CEN_VECS   := $(foreach seed,$(CEN_SEEDS),$(CEN_BUILD)/vectors_$(seed).txt)
 CEN_SMALL  := 8
 CEN_VECS_S := $(foreach seed,$(CEN_SEEDS),$(CEN_BUILD)/vectors_w$(CEN_SMALL)_$(seed).txt)
+CEN_VECS_I := $(CEN_BUILD)/vectors_interferers.txt
 
 .PHONY: test-cen test-cen-build test-cen-sim lint-cen
 
@@ -32,6 +33,11 @@ $(CEN_BUILD)/vectors_%.txt: $(CEN_DIR)/gen_cen_vectors.py
 $(CEN_BUILD)/vectors_w$(CEN_SMALL)_%.txt: $(CEN_DIR)/gen_cen_vectors.py
 	@mkdir -p $(CEN_BUILD)
 	$(PYTHON) $< --seed $* --win-max $(CEN_SMALL) --sweeps $(CEN_SWEEPS) --out $@
+
+# strong interferers at the top of the window, full-size build only
+$(CEN_VECS_I): $(CEN_DIR)/gen_cen_vectors.py
+	@mkdir -p $(CEN_BUILD)
+	$(PYTHON) $< --set interferers --seed 1 --out $@
 
 # full-size build and the smallest window the top can be built for
 $(CEN_BUILD)/obj/Vtb: $(CEN_SRCS) $(CEN_F)
@@ -54,19 +60,25 @@ $(CEN_BUILD)/obj_w$(CEN_SMALL)/Vtb: $(CEN_SRCS) $(CEN_F)
 # -----------------------------------------------------------------------------
 test-cen-build: $(CEN_BUILD)/obj/Vtb $(CEN_BUILD)/obj_w$(CEN_SMALL)/Vtb
 
-test-cen: $(CEN_BUILD)/obj/Vtb $(CEN_BUILD)/obj_w$(CEN_SMALL)/Vtb $(CEN_VECS) $(CEN_VECS_S)
-	@set -e; for seed in $(CEN_SEEDS); do \
+test-cen: $(CEN_BUILD)/obj/Vtb $(CEN_BUILD)/obj_w$(CEN_SMALL)/Vtb $(CEN_VECS) $(CEN_VECS_S) $(CEN_VECS_I)
+	@status=0; \
+	echo "cen: interferers"; \
+	$(CEN_BUILD)/obj/Vtb +verilator+seed+1 +vectors=$(CEN_VECS_I) || status=1; \
+	for seed in $(CEN_SEEDS); do \
 	    echo "cen: seed $$seed"; \
 	    $(CEN_BUILD)/obj/Vtb +verilator+seed+$$seed \
-	        +vectors=$(CEN_BUILD)/vectors_$$seed.txt; \
+	        +vectors=$(CEN_BUILD)/vectors_$$seed.txt || status=1; \
 	    echo "cen: seed $$seed, window $(CEN_SMALL)"; \
 	    $(CEN_BUILD)/obj_w$(CEN_SMALL)/Vtb +verilator+seed+$$seed \
-	        +vectors=$(CEN_BUILD)/vectors_w$(CEN_SMALL)_$$seed.txt; \
-	done
+	        +vectors=$(CEN_BUILD)/vectors_w$(CEN_SMALL)_$$seed.txt || status=1; \
+	done; \
+	exit $$status
 
-test-cen-sim: $(CEN_VECS)
+test-cen-sim: $(CEN_VECS) $(CEN_VECS_I)
 	$(if $(sim_run),,$(error sim_run is not defined))
-	@set -e; for seed in $(CEN_SEEDS); do \
+	@set -e; echo "cen: interferers"; \
+	$(call sim_run,$(CEN_F),tb,1,+vectors=$(CEN_VECS_I)); \
+	for seed in $(CEN_SEEDS); do \
 	    echo "cen: seed $$seed"; \
 	    $(call sim_run,$(CEN_F),tb,$$seed,+vectors=$(CEN_BUILD)/vectors_$$seed.txt); \
 	done

@@ -41,18 +41,21 @@ def prefix_sums(levels):
     return s1, s2
 
 
-def censor_test(mode, k, x, s1, s2, entry):
-    """t_k with 1-based X, S1, S2 lists (index 0 unused for X)."""
+def censor_test(mode, k, j, x, s1, s2, entry):
+    """t_k against the j lowest levels, with 1-based X, S1, S2 lists."""
     if mode == MODE_ACOSD:
-        return x[k + 1] > x[k] + (entry & 0xFFFF)
-    diff = k * x[k + 1] - s1[k]
+        return x[k + 1] > x[j] + (entry & 0xFFFF)
+    diff = j * x[k + 1] - s1[j]
     if diff <= 0:
         return False
-    return diff * diff * 4096 > entry * (k * s2[k] - s1[k] * s1[k])
+    return diff * diff * 4096 > entry * (j * s2[j] - s1[j] * s1[j])
 
 
 def censor_depth(mode, backward, start, n, x, s1, s2, row):
-    tests = {k: censor_test(mode, k, x, s1, s2, row[k - 1]) for k in range(start, n)}
+    tests = {}
+    for k in range(start, n):
+        j = start if backward else k
+        tests[k] = censor_test(mode, k, j, x, s1, s2, row[k - 1])
     if backward:
         clear = [k for k in tests if not tests[k]]
         return max(clear) + 1 if clear else start
@@ -66,8 +69,8 @@ def censor_depth(mode, backward, start, n, x, s1, s2, row):
 def boundary_window(rng, n, start):
     """Lowest k0 levels split evenly between a and a + 2*delta, then a + 6*delta.
 
-    With c_k = 25 * 4096 the ACCAD test at k0 lands exactly on equality, while
-    every test below k0 stays clear.
+    In forward censoring with c_k = 25 * 4096 the ACCAD test at k0 lands
+    exactly on equality, while every test below k0 stays clear.
     """
     k0 = int(rng.choice([k for k in range(start, n) if k % 2 == 0]))
     delta = int(rng.integers(1, 500))
@@ -167,11 +170,86 @@ def walk_lines(rng, n, x, s1, s2, junk_below):
     return lines
 
 
+def slot_lines(rng, slot, levels, row, check, gap, junk_below):
+    """One walk record; slot is (mode, backward, start, n, lead, lag)."""
+    mode, backward, start, n, lead, lag = slot
+    x = [0] + [int(v) for v in levels]
+    s1, s2 = prefix_sums(levels)
+    depth = censor_depth(mode, backward, start, n, x, s1, s2, row)
+    lines = ["S " + hexs([gap, n, lead, lag, s1[n], s2[n], check, depth, x[depth], s1[depth], s2[depth]])]
+    lines.extend(walk_lines(rng, n, x, s1, s2, junk_below))
+    return lines, depth
+
+
+# -----------------------------------------------------------------------------
+# Strong interferers at the top of the window
+# -----------------------------------------------------------------------------
+# Interferers of similar strength, about 35 dB (11,900 codes) above clutter
+# of lognormal sigma 0.355 (524 codes), fill the top of N = 36, p = 24 windows
+# and of their edge rows, in both directions and both detectors.
+INTERFERER_N = 36
+INTERFERER_P = 24
+INTERFERER_RISE = 11900
+INTERFERER_SPREAD = 400
+CLUTTER_SIGMA = 524.0
+
+
+def interferer_table(rng, mode, size):
+    if mode == MODE_ACOSD:
+        table = rng.integers(1400, 2200, size=size)
+    else:
+        table = np.round(4096.0 * rng.uniform(3.5, 5.0, size=size) ** 2)
+    return [int(v) for v in table]
+
+
+def interferer_window(rng, n, count):
+    mean = int(rng.integers(6000, 22000))
+    levels = np.round(rng.normal(mean, CLUTTER_SIGMA, size=n))
+    rise = mean + INTERFERER_RISE
+    levels[:count] = rise + rng.integers(-INTERFERER_SPREAD, INTERFERER_SPREAD + 1, size=count)
+    return np.sort(np.clip(levels, 0, LEVEL_MAX).astype(np.int64))
+
+
+def interferer_set(rng, win_max, counts):
+    k_max = win_max // 2
+    half = INTERFERER_N // 2
+    out = []
+    for mode in (MODE_ACOSD, MODE_ACCAD):
+        for backward in (1, 0):
+            full_row = interferer_table(rng, mode, win_max - 1)
+            edge_row = interferer_table(rng, mode, k_max - 1)
+            out.append("C " + hexs([mode, backward, INTERFERER_P] + full_row + edge_row))
+            for slot in range(48):
+                edge = slot % 4 == 3
+                if edge:
+                    n = half
+                    start = (INTERFERER_P + 1) // 2
+                    lead, lag = (1, 0) if slot % 8 == 3 else (0, 1)
+                    count = int(rng.integers(2, 5))
+                    row = edge_row
+                else:
+                    n = INTERFERER_N
+                    start = INTERFERER_P
+                    lead, lag = 1, 1
+                    count = 6 if slot % 3 else int(rng.choice([2, 4]))
+                    row = full_row
+                levels = interferer_window(rng, n, count)
+                gap = 0 if rng.random() < 0.8 else int(rng.integers(1, 20))
+                slot_fields = (mode, backward, start, n, lead, lag)
+                lines, depth = slot_lines(rng, slot_fields, levels, row, 1, gap, 0)
+                out.extend(lines)
+                counts["slots"] += 1
+                counts["checked"] += 1
+                counts["interferers_censored"] += int(depth <= n - count)
+    return out
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--win-max", type=int, default=48)
     parser.add_argument("--sweeps", type=int, default=120)
+    parser.add_argument("--set", choices=["random", "interferers"], default="random")
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)
@@ -181,8 +259,14 @@ def main():
 
     out = []
     counts = {"slots": 0, "checked": 0, "forward_n": 0, "backward_pe": 0, "boundary": 0, "unsorted": 0}
+    if args.set == "interferers":
+        if win_max < INTERFERER_N:
+            parser.error(f"the interferer set needs --win-max {INTERFERER_N} or more")
+        counts = {"slots": 0, "checked": 0, "interferers_censored": 0}
+        out.extend(interferer_set(rng, win_max, counts))
+    sweeps = args.sweeps if args.set == "random" else 0
 
-    for sweep in range(args.sweeps):
+    for sweep in range(sweeps):
         size = sizes[sweep % len(sizes)]
         half = size // 2
         p = int(rng.integers(half, size - 3))
@@ -217,15 +301,12 @@ def main():
             if rng.random() < 0.03:
                 levels = rng.permutation(levels)
                 counts["unsorted"] += 1
-            x = [0] + [int(v) for v in levels]
-            s1, s2 = prefix_sums(levels)
-            depth = censor_depth(mode, backward, start, n, x, s1, s2, row)
             check = int(mode in (MODE_ACOSD, MODE_ACCAD))
             gap = 0 if rng.random() < 0.8 else int(rng.integers(1, 20))
             junk_below = start if rng.random() < 0.3 else 0
-            out.append("S " + hexs([gap, n, lead, lag, s1[n], s2[n], check,
-                                    depth, x[depth], s1[depth], s2[depth]]))
-            out.extend(walk_lines(rng, n, x, s1, s2, junk_below))
+            slot_fields = (mode, backward, start, n, lead, lag)
+            lines, depth = slot_lines(rng, slot_fields, levels, row, check, gap, junk_below)
+            out.extend(lines)
             counts["slots"] += 1
             counts["checked"] += check
             counts["forward_n"] += int(check and not backward and depth == n)
