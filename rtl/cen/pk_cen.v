@@ -47,7 +47,8 @@ module pk_cen #(
   localparam PAIRS = LANES - 1;
   localparam CAND_W = PK_LVL_W + PK_SUM1_W + PK_SUM2_W;
   localparam LINE_W = PAIRS + PK_N_W + PAIRS * CAND_W;
-  localparam TEST_LAT = 7;  // walk beat to t_k
+  localparam WALK_W = 3 + LANES * (1 + PK_N_W + PK_LVL_W + PK_SUM1_W + PK_SUM2_W);
+  localparam TEST_LAT = 7;  // late walk beat to t_k
   localparam LINE_DEPTH = TEST_LAT - 1;  // candidates from stage 1
   localparam SWAP_STAGE = PK_SLOT;  // default moves to its second copy
   localparam OUT_STAGE = TEST_LAT + PK_SLOT;  // last beat folded in
@@ -103,20 +104,107 @@ module pk_cen #(
   assign cen_acosd    = (csr_mode == PK_MODE_ACOSD);
 
   // -------------------------------------------------------------------------
-  // Lanes of the walk beat
+  // Default depth: n forward, p_e backward
   // -------------------------------------------------------------------------
-  wire [PK_N_W-1:0]    cen_rank_in  [0:LANES-1];
-  wire [PK_LVL_W-1:0]  cen_level_in [0:LANES-1];
-  wire [PK_SUM1_W-1:0] cen_sum1_in  [0:LANES-1];
-  wire [PK_SUM2_W-1:0] cen_sum2_in  [0:LANES-1];
+  // Taken from the walk as it passes. The backward default is also the
+  // reference of every backward test.
+  localparam DFLT_W = PK_DEPTH_W + CAND_W;
+
+  reg              cen_dflt_hit;
+  reg [DFLT_W-1:0] cen_dflt_in;
+  reg [DFLT_W-1:0] cen_dflt_nx;
+  reg [DFLT_W-1:0] cen_dflt_q;
+
+  always @(*) begin
+    cen_dflt_hit = 1'b0;
+    cen_dflt_in  = {DFLT_W{1'b0}};
+    for (lane = LANES - 1; lane >= 0; lane = lane - 1) begin
+      if (rank_walk_valid && rank_walk_lane_valid[lane] &&
+          (rank_walk_rank[lane*PK_N_W+:PK_N_W] == cen_start)) begin
+        cen_dflt_hit = 1'b1;
+        cen_dflt_in = {
+          rank_walk_rank[lane*PK_N_W+:PK_N_W],
+          rank_walk_level[lane*PK_LVL_W+:PK_LVL_W],
+          rank_walk_s1[lane*PK_SUM1_W+:PK_SUM1_W],
+          rank_walk_s2[lane*PK_SUM2_W+:PK_SUM2_W]
+        };
+      end
+    end
+  end
+
+  // The two loads are exclusive, so the hold value is given explicitly to
+  // keep an unknown default out of the reference of the equivalence check.
+  always @(*) begin
+    cen_dflt_nx = cen_dflt_q;
+    if (!cen_backward && rank_walk_first) begin
+      cen_dflt_nx = {rank_n, rank_walk_level[0+:PK_LVL_W], rank_t1, rank_t2};
+    end else if (cen_backward && cen_dflt_hit) begin
+      cen_dflt_nx = cen_dflt_in;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cen_dflt_q <= {DFLT_W{1'b0}};
+    end else begin
+      cen_dflt_q <= cen_dflt_nx;
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // Walk, one slot late
+  // -------------------------------------------------------------------------
+  // X(p_e) comes as late as the last beat of the walk, so the tests run on
+  // a copy of the walk delayed by one slot.
+  wire                       cen_late_valid;
+  wire                       cen_late_first;
+  wire                       cen_late_edge;
+  wire [          LANES-1:0] cen_late_lane_valid;
+  wire [   LANES*PK_N_W-1:0] cen_late_rank;
+  wire [ LANES*PK_LVL_W-1:0] cen_late_level;
+  wire [LANES*PK_SUM1_W-1:0] cen_late_sum1;
+  wire [LANES*PK_SUM2_W-1:0] cen_late_sum2;
+  wire [         PK_N_W-1:0] cen_late_start;
+
+  pk_cen_delay #(
+      .WIDTH(WALK_W),
+      .DEPTH(PK_SLOT)
+  ) u_walk (
+      .clk(clk),
+      .rst_n(rst_n),
+      .din({
+        rank_walk_valid,
+        rank_walk_first,
+        cen_edge,
+        rank_walk_lane_valid,
+        rank_walk_rank,
+        rank_walk_level,
+        rank_walk_s1,
+        rank_walk_s2
+      }),
+      .dout({
+        cen_late_valid,
+        cen_late_first,
+        cen_late_edge,
+        cen_late_lane_valid,
+        cen_late_rank,
+        cen_late_level,
+        cen_late_sum1,
+        cen_late_sum2
+      })
+  );
+
+  assign cen_late_start = cen_late_edge ? cen_p_half : csr_p;
+
+  // -------------------------------------------------------------------------
+  // Lanes of the late walk beat
+  // -------------------------------------------------------------------------
+  wire [PK_N_W-1:0] cen_rank_in[0:LANES-1];
 
   genvar lane_g;
   generate
     for (lane_g = 0; lane_g < LANES; lane_g = lane_g + 1) begin : g_lane_in
-      assign cen_rank_in[lane_g]  = rank_walk_rank[lane_g*PK_N_W+:PK_N_W];
-      assign cen_level_in[lane_g] = rank_walk_level[lane_g*PK_LVL_W+:PK_LVL_W];
-      assign cen_sum1_in[lane_g]  = rank_walk_s1[lane_g*PK_SUM1_W+:PK_SUM1_W];
-      assign cen_sum2_in[lane_g]  = rank_walk_s2[lane_g*PK_SUM2_W+:PK_SUM2_W];
+      assign cen_rank_in[lane_g] = cen_late_rank[lane_g*PK_N_W+:PK_N_W];
     end
   endgenerate
 
@@ -125,13 +213,13 @@ module pk_cen #(
 
   always @(*) begin
     for (pair = 0; pair < PAIRS; pair = pair + 1) begin
-      cen_en_in[pair] = rank_walk_valid && rank_walk_lane_valid[pair+1] &&
-                (cen_rank_in[pair+1] >= cen_start);
+      cen_en_in[pair] = cen_late_valid && cen_late_lane_valid[pair+1] &&
+                (cen_rank_in[pair+1] >= cen_late_start);
     end
   end
 
   // -------------------------------------------------------------------------
-  // Stage 1: beat register
+  // Stage 1: beat and reference registers
   // -------------------------------------------------------------------------
   reg [          PAIRS-1:0] cen_en_s1;
   reg                       cen_edge_s1;
@@ -139,6 +227,7 @@ module pk_cen #(
   reg [ LANES*PK_LVL_W-1:0] cen_level_s1;
   reg [LANES*PK_SUM1_W-1:0] cen_sum1_s1;
   reg [LANES*PK_SUM2_W-1:0] cen_sum2_s1;
+  reg [         DFLT_W-1:0] cen_ref_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -150,22 +239,53 @@ module pk_cen #(
       cen_sum2_s1  <= {(LANES * PK_SUM2_W) {1'b0}};
     end else begin
       cen_en_s1    <= cen_en_in;
-      cen_edge_s1  <= cen_edge;
-      cen_rank_s1  <= rank_walk_rank;
-      cen_level_s1 <= rank_walk_level;
-      cen_sum1_s1  <= rank_walk_s1;
-      cen_sum2_s1  <= rank_walk_s2;
+      cen_edge_s1  <= cen_late_edge;
+      cen_rank_s1  <= cen_late_rank;
+      cen_level_s1 <= cen_late_level;
+      cen_sum1_s1  <= cen_late_sum1;
+      cen_sum2_s1  <= cen_late_sum2;
+    end
+  end
+
+  // The default of the next walk can load in the first late beat, so the
+  // reference is copied in that beat and held for the whole late walk.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cen_ref_s1 <= {DFLT_W{1'b0}};
+    end else if (cen_late_first) begin
+      cen_ref_s1 <= cen_dflt_q;
     end
   end
 
   // -------------------------------------------------------------------------
   // Tests, three depths per beat
   // -------------------------------------------------------------------------
-  wire [PAIRS-1:0] cen_hit_s7;
+  // Forward test k takes lane i+1 as its own reference (j = k), backward
+  // tests all take the held p_e row (j = p_e).
+  wire [   PK_N_W-1:0] cen_ref_size_s1;
+  wire [ PK_LVL_W-1:0] cen_ref_level_s1;
+  wire [PK_SUM1_W-1:0] cen_ref_sum1_s1;
+  wire [PK_SUM2_W-1:0] cen_ref_sum2_s1;
+  wire [  PAIRS-1:0] cen_hit_s7;
+
+  assign {cen_ref_size_s1, cen_ref_level_s1, cen_ref_sum1_s1, cen_ref_sum2_s1} = cen_ref_s1;
 
   genvar pair_g;
   generate
     for (pair_g = 0; pair_g < PAIRS; pair_g = pair_g + 1) begin : g_pair
+      wire [   PK_N_W-1:0] pair_size_s1;
+      wire [ PK_LVL_W-1:0] pair_lower_s1;
+      wire [PK_SUM1_W-1:0] pair_sum1_s1;
+      wire [PK_SUM2_W-1:0] pair_sum2_s1;
+
+      assign pair_size_s1 = cen_backward ? cen_ref_size_s1 : cen_rank_s1[(pair_g+1)*PK_N_W+:PK_N_W];
+      assign pair_lower_s1 = cen_backward ? cen_ref_level_s1 :
+                             cen_level_s1[(pair_g+1)*PK_LVL_W+:PK_LVL_W];
+      assign pair_sum1_s1  = cen_backward ? cen_ref_sum1_s1 :
+                             cen_sum1_s1[(pair_g+1)*PK_SUM1_W+:PK_SUM1_W];
+      assign pair_sum2_s1  = cen_backward ? cen_ref_sum2_s1 :
+                             cen_sum2_s1[(pair_g+1)*PK_SUM2_W+:PK_SUM2_W];
+
       pk_cen_test #(
           .WIN_MAX(WIN_MAX)
       ) u_test (
@@ -176,10 +296,11 @@ module pk_cen #(
           .csr_cen_edge(csr_cen_edge),
           .cen_edge_s1 (cen_edge_s1),
           .cen_k_s1    (cen_rank_s1[(pair_g+1)*PK_N_W+:PK_N_W]),
+          .cen_size_s1 (pair_size_s1),
           .cen_upper_s1(cen_level_s1[pair_g*PK_LVL_W+:PK_LVL_W]),
-          .cen_lower_s1(cen_level_s1[(pair_g+1)*PK_LVL_W+:PK_LVL_W]),
-          .cen_sum1_s1 (cen_sum1_s1[(pair_g+1)*PK_SUM1_W+:PK_SUM1_W]),
-          .cen_sum2_s1 (cen_sum2_s1[(pair_g+1)*PK_SUM2_W+:PK_SUM2_W]),
+          .cen_lower_s1(pair_lower_s1),
+          .cen_sum1_s1 (pair_sum1_s1),
+          .cen_sum2_s1 (pair_sum2_s1),
           .cen_hit_s7  (cen_hit_s7[pair_g])
       );
     end
@@ -231,58 +352,19 @@ module pk_cen #(
     if (!rst_n) begin
       cen_first_q <= {FIRST_W{1'b0}};
     end else begin
-      cen_first_q <= {cen_first_q[FIRST_W-2:0], rank_walk_first};
+      cen_first_q <= {cen_first_q[FIRST_W-2:0], cen_late_first};
     end
   end
 
-  // -------------------------------------------------------------------------
-  // Default depth: n forward, p_e backward
-  // -------------------------------------------------------------------------
-  localparam DFLT_W = PK_DEPTH_W + CAND_W;
-
-  reg              cen_dflt_hit;
-  reg [DFLT_W-1:0] cen_dflt_in;
-  reg [DFLT_W-1:0] cen_dflt_nx;
-  reg [DFLT_W-1:0] cen_dflt_q;
+  // The next late walk reloads the reference before this slot's result is
+  // formed, so the default moves to a second copy once the late walk ends.
   reg [DFLT_W-1:0] cen_dflt_hold_q;
 
-  always @(*) begin
-    cen_dflt_hit = 1'b0;
-    cen_dflt_in  = {DFLT_W{1'b0}};
-    for (lane = LANES - 1; lane >= 0; lane = lane - 1) begin
-      if (rank_walk_valid && rank_walk_lane_valid[lane] && (cen_rank_in[lane] == cen_start)) begin
-        cen_dflt_hit = 1'b1;
-        cen_dflt_in = {cen_rank_in[lane], cen_level_in[lane], cen_sum1_in[lane], cen_sum2_in[lane]};
-      end
-    end
-  end
-
-  // The two loads are exclusive, so the hold value is given explicitly to
-  // keep an unknown default out of the reference of the equivalence check.
-  always @(*) begin
-    cen_dflt_nx = cen_dflt_q;
-    if (!cen_backward && rank_walk_first) begin
-      cen_dflt_nx = {rank_n, cen_level_in[0], rank_t1, rank_t2};
-    end else if (cen_backward && cen_dflt_hit) begin
-      cen_dflt_nx = cen_dflt_in;
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cen_dflt_q <= {DFLT_W{1'b0}};
-    end else begin
-      cen_dflt_q <= cen_dflt_nx;
-    end
-  end
-
-  // The next walk may overwrite the first copy before this slot's result
-  // is formed, so a second copy is taken once the walk has ended.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cen_dflt_hold_q <= {DFLT_W{1'b0}};
     end else if (cen_first_q[SWAP_STAGE-1]) begin
-      cen_dflt_hold_q <= cen_dflt_q;
+      cen_dflt_hold_q <= cen_ref_s1;
     end
   end
 

@@ -12,6 +12,7 @@ module pk_cen_test #(
     csr_cen_edge,
     cen_edge_s1,
     cen_k_s1,
+    cen_size_s1,
     cen_upper_s1,
     cen_lower_s1,
     cen_sum1_s1,
@@ -31,9 +32,9 @@ module pk_cen_test #(
   localparam CEN_F_W = (WIN_MAX - 1) * PK_TAB_W;
   localparam CEN_E_W = (K_MAX - 1) * PK_TAB_W;
   localparam TAB_SIZE = 1 << PK_N_W;
-  localparam KX_W = PK_N_W + PK_LVL_W;  // k * X(k+1)
-  localparam DIFF_W = KX_W + 1;  // signed D
-  localparam SQ_W = 2 * KX_W;  // D * D
+  localparam JX_W = PK_N_W + PK_LVL_W;  // j * X(k+1)
+  localparam DIFF_W = JX_W + 1;  // signed D
+  localparam SQ_W = 2 * JX_W;  // D * D
   localparam BOUND_W = PK_TAB_W + PK_PROD_W;  // c_k * V
   localparam SCALE_PAD = BOUND_W - SQ_W - PK_GAIN_FRAC;
 
@@ -44,6 +45,7 @@ module pk_cen_test #(
   input wire [CEN_E_W-1:0] csr_cen_edge;
   input wire cen_edge_s1;
   input wire [PK_N_W-1:0] cen_k_s1;
+  input wire [PK_N_W-1:0] cen_size_s1;
   input wire [PK_LVL_W-1:0] cen_upper_s1;
   input wire [PK_LVL_W-1:0] cen_lower_s1;
   input wire [PK_SUM1_W-1:0] cen_sum1_s1;
@@ -73,10 +75,10 @@ module pk_cen_test #(
   endgenerate
 
   // -------------------------------------------------------------------------
-  // Stage 2: table read and k * X(k+1)
+  // Stage 2: table read and j * X(k+1)
   // -------------------------------------------------------------------------
   reg [ PK_TAB_W-1:0] cen_coef_s2;
-  reg [     KX_W-1:0] cen_kx_s2;
+  reg [     JX_W-1:0] cen_jx_s2;
   reg [ PK_LVL_W-1:0] cen_upper_s2;
   reg [ PK_LVL_W-1:0] cen_lower_s2;
   reg [PK_SUM1_W-1:0] cen_sum1_s2;
@@ -84,22 +86,22 @@ module pk_cen_test #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cen_coef_s2  <= {PK_TAB_W{1'b0}};
-      cen_kx_s2    <= {KX_W{1'b0}};
+      cen_jx_s2    <= {JX_W{1'b0}};
       cen_upper_s2 <= {PK_LVL_W{1'b0}};
       cen_lower_s2 <= {PK_LVL_W{1'b0}};
       cen_sum1_s2  <= {PK_SUM1_W{1'b0}};
     end else begin
       cen_coef_s2  <= cen_edge_s1 ? cen_edge_entry[cen_k_s1] : cen_full_entry[cen_k_s1];
-      cen_kx_s2    <= {{PK_LVL_W{1'b0}}, cen_k_s1} * {{PK_N_W{1'b0}}, cen_upper_s1};
+      cen_jx_s2    <= {{PK_LVL_W{1'b0}}, cen_size_s1} * {{PK_N_W{1'b0}}, cen_upper_s1};
       cen_upper_s2 <= cen_upper_s1;
       cen_lower_s2 <= cen_lower_s1;
       cen_sum1_s2  <= cen_sum1_s1;
     end
   end
 
-  // S1 * S1 and k * S2, ready in stage 3
+  // S1 * S1 and j * S2, ready in stage 3
   wire [PK_PROD_W-1:0] cen_sum1_sq_s3;
-  wire [PK_PROD_W-1:0] cen_k_sum2_s3;
+  wire [PK_PROD_W-1:0] cen_j_sum2_s3;
 
   pk_mul2 #(
       .A_W(PK_SUM1_W),
@@ -115,38 +117,38 @@ module pk_cen_test #(
   pk_mul2 #(
       .A_W(PK_SUM2_W),
       .B_W(PK_N_W)
-  ) u_k_sum2 (
+  ) u_j_sum2 (
       .clk  (clk),
       .rst_n(rst_n),
       .a    (cen_sum2_s1),
-      .b    (cen_k_s1),
-      .p    (cen_k_sum2_s3)
+      .b    (cen_size_s1),
+      .p    (cen_j_sum2_s3)
   );
 
   // -------------------------------------------------------------------------
-  // Stage 3: D = k * X(k+1) - S1(k) and the ACOSD compare
+  // Stage 3: D = j * X(k+1) - S1(j) and the ACOSD compare
   // -------------------------------------------------------------------------
   // Only the sign of D is kept, because D = 0 already fails the product
   // compare against c_k * V >= 0.
   wire [DIFF_W-1:0] cen_diff_s2;
   wire [PK_LVL_W:0] cen_lower_sum_s2;
 
-  assign cen_diff_s2 = {1'b0, cen_kx_s2} - {{(DIFF_W - PK_SUM1_W) {1'b0}}, cen_sum1_s2};
+  assign cen_diff_s2 = {1'b0, cen_jx_s2} - {{(DIFF_W - PK_SUM1_W) {1'b0}}, cen_sum1_s2};
   assign cen_lower_sum_s2 = {1'b0, cen_lower_s2} + {1'b0, cen_coef_s2[PK_LVL_W-1:0]};
 
-  reg [    KX_W-1:0] cen_diff_s3;
+  reg [    JX_W-1:0] cen_diff_s3;
   reg                cen_pos_s3;
   reg                cen_acosd_s3;
   reg [PK_TAB_W-1:0] cen_coef_s3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cen_diff_s3  <= {KX_W{1'b0}};
+      cen_diff_s3  <= {JX_W{1'b0}};
       cen_pos_s3   <= 1'b0;
       cen_acosd_s3 <= 1'b0;
       cen_coef_s3  <= {PK_TAB_W{1'b0}};
     end else begin
-      cen_diff_s3  <= cen_diff_s2[KX_W-1:0];
+      cen_diff_s3  <= cen_diff_s2[JX_W-1:0];
       cen_pos_s3   <= !cen_diff_s2[DIFF_W-1];
       cen_acosd_s3 <= {1'b0, cen_upper_s2} > cen_lower_sum_s2;
       cen_coef_s3  <= cen_coef_s2;
@@ -154,11 +156,11 @@ module pk_cen_test #(
   end
 
   // -------------------------------------------------------------------------
-  // Stage 4: V = k * S2(k) - S1(k)^2
+  // Stage 4: V = j * S2(j) - S1(j)^2
   // -------------------------------------------------------------------------
-  // V is never negative, because S1 and S2 are sums over the same k levels.
+  // V is never negative, because S1 and S2 are sums over the same j levels.
   reg [PK_PROD_W-1:0] cen_var_s4;
-  reg [     KX_W-1:0] cen_diff_s4;
+  reg [     JX_W-1:0] cen_diff_s4;
   reg                 cen_pos_s4;
   reg                 cen_acosd_s4;
   reg [ PK_TAB_W-1:0] cen_coef_s4;
@@ -166,12 +168,12 @@ module pk_cen_test #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cen_var_s4   <= {PK_PROD_W{1'b0}};
-      cen_diff_s4  <= {KX_W{1'b0}};
+      cen_diff_s4  <= {JX_W{1'b0}};
       cen_pos_s4   <= 1'b0;
       cen_acosd_s4 <= 1'b0;
       cen_coef_s4  <= {PK_TAB_W{1'b0}};
     end else begin
-      cen_var_s4   <= cen_k_sum2_s3 - cen_sum1_sq_s3;
+      cen_var_s4   <= cen_j_sum2_s3 - cen_sum1_sq_s3;
       cen_diff_s4  <= cen_diff_s3;
       cen_pos_s4   <= cen_pos_s3;
       cen_acosd_s4 <= cen_acosd_s3;
@@ -184,8 +186,8 @@ module pk_cen_test #(
   wire [BOUND_W-1:0] cen_bound_s6;
 
   pk_mul2 #(
-      .A_W(KX_W),
-      .B_W(KX_W)
+      .A_W(JX_W),
+      .B_W(JX_W)
   ) u_diff_sq (
       .clk  (clk),
       .rst_n(rst_n),
