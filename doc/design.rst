@@ -97,15 +97,15 @@ Slot update beat (``win_upd_slot``)             41 + 8r
 Tap beat (``tap_valid``)                        42 + 8r
 First walk beat (``rank_walk_first``)           47 + 8r
 Map return captured (``map_capture``)           48 + 8r
-Depth from ``pk_cen`` (``cen_valid``)           63 + 8r
+Depth from ``pk_cen`` (``cen_valid``)           71 + 8r
 Excision threshold (``exc_valid``)              54 + 8r
-Decision from ``pk_thr`` (``thr_dec_valid``)    84 + 8r
-Decision port (``dec_valid``)                   85 + 8r
+Decision from ``pk_thr`` (``thr_dec_valid``)    92 + 8r
+Decision port (``dec_valid``)                   93 + 8r
 ==============================================  ==============
 
 The decision latency D, from the CUT's bank read to ``dec_valid``, is
-therefore 53 cycles, and the last decision of a sweep of L cells appears
-77 + 8L cycles after ``win_take``.
+therefore 61 cycles, and the last decision of a sweep of L cells appears
+85 + 8L cycles after ``win_take``.
 
 3 Unit interfaces
 =================
@@ -166,6 +166,17 @@ with the excision threshold and kept count. Both hold their outputs until the
 next pulse. ``pk_thr`` issues ``thr_dec_valid`` exactly ``PK_THR_LAT`` cycles
 after ``rank_walk_first`` in every mode, and ``pk_rpt`` drives the decision
 port ``PK_RPT_LAT`` cycles later.
+
+``pk_cen`` runs its tests on a copy of the walk delayed by one slot, because
+the backward reference X(p_e), S1(p_e) and S2(p_e) arrives as late as lane 3
+of the last beat (N = 48, p = 24). The unit takes that row from the live
+walk as it passes rank p_e, registers it in the first delayed beat and holds
+it for the eight delayed beats, in which every backward test reads it. A
+forward test reads X(k), S1(k) and S2(k) from its own lane of the delayed
+beat. The same row is the backward default depth, and the forward default
+(n, X(n), S1(n) and S2(n)) is taken at ``rank_walk_first``. The tests and
+the depth selection take 16 cycles from the first delayed beat, so
+PK_CEN_LAT is 24 cycles in every mode and direction.
 
 3.5 Clutter map tap and return
 ------------------------------

@@ -259,12 +259,12 @@ Event                                               Cycle
 Cell r read out of the sweep buffer                 32 + 8r
 Tap beat of cell r                                  42 + 8r
 Return of cell r sampled                            48 + 8r
-Decision of cell r on ``dec_valid``                 85 + 8r
+Decision of cell r on ``dec_valid``                 93 + 8r
 ==================================================  ============
 
-The tap beat of a cell thus comes 43 cycles before its decision, and the
+The tap beat of a cell thus comes 51 cycles before its decision, and the
 decision latency D, from the cell's read out of the sweep buffer to its
-decision, stays 53 cycles.
+decision, is 61 cycles.
 
 The threshold used for a decision is given in the table below, where T is
 the CFAR threshold of the mode (Section 4.2) and M_T is ``map_threshold``.

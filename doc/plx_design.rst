@@ -159,7 +159,7 @@ intervals, so the FIFO drains within every sweep of ``pk_cfar`` from 64 to
 The report path takes one plot every PLX_SLOT (8) cycles, which is slower
 than a sink that accepts every beat of five-beat records. It keeps pace with
 the sweeps instead. Every plot starts from a run, a sweep of L cells holds at
-most L runs, and it lasts 8 L + 77 cycles at ``pk_cfar``, so the close queue
+most L runs, and it lasts 8 L + 85 cycles at ``pk_cfar``, so the close queue
 only absorbs bursts such as a flush. The report unit can also wait for an id
 return while the pass returns an id in every cycle, which delays the queue
 but never the pass.

@@ -496,7 +496,7 @@ the beats do not change while ``m_axis_tready`` is low. Records are never
 split. The report path takes at most one plot every 8 cycles from the close
 queue, while a sink that accepts every beat would take one every 5. The
 budget is set by the sweeps instead. Every plot starts from a run, and a
-sweep of L cells holds at most L runs and lasts 8 L + 77 cycles at
+sweep of L cells holds at most L runs and lasts 8 L + 85 cycles at
 ``pk_cfar``, so over any stretch of sweeps no more plots close than the
 report path can take, apart from the plots already open at its start. With a
 sink that accepts every beat, the close queue therefore only absorbs bursts,

@@ -173,7 +173,7 @@ c_cmap_invalid         cmap_modes          Invalid return in mode 1 or 2
 The port checker asserts the tap protocol in every run: beats exactly 8
 cycles apart within a sweep, ``tap_first`` and ``tap_last`` at ranges 0 and
 L-1, ranges in order, the group fields constant over a sweep, sequence
-numbers in order, and the decision of each tapped cell 43 cycles after its
+numbers in order, and the decision of each tapped cell 51 cycles after its
 tap beat with the same range, level and sequence number. It also asserts
 that ``map_valid`` is high only PK_CMAP_LAT cycles after a tap beat.
 
