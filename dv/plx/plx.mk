@@ -263,9 +263,9 @@ PLX_PERF_SIM     ?= sim
 PLX_PERF_GEN     := dv/model/gen_plx_perf.py
 PLX_PERF_MON     := $(PLX_TB_DIR)/pk_plx_perf_mon.sv
 PLX_PERF_DIR     := $(PLX_OUT)/perf
-# pk_cfar sweep time, 8 L + 77 cycles
+# pk_cfar sweep time, 8 L + 85 cycles
 CFAR_CELL_CYCLES := 8
-CFAR_SWEEP_EXTRA := 77
+CFAR_SWEEP_EXTRA := 85
 
 plx_perf_list = -f $(CFAR_RTL_F) -f $(PLX_RTL_F) -f $(PLX_TB_DIR)/tb_chain.f $(PLX_PERF_MON)
 
