@@ -30,17 +30,23 @@ class DetectorSet:
         return self.regs[regs.thr_edge(d) if edge else regs.thr_full(d)]
 
 
+def censor_reference(k, p_e, direction):
+    """Count j of the lowest levels that test t_k takes its reference from."""
+    return k if direction == regs.FORWARD else p_e
+
+
 def censor_depth(ranked, prefix1, prefix2, n, p_e, dset, edge):
     tests = []
     for k in range(p_e, n):
         entry = dset.cen(k, edge)
         nxt = ranked[k]
+        j = censor_reference(k, p_e, dset.direction)
         if dset.mode == regs.ACOSD:
-            tests.append(nxt > ranked[k - 1] + (entry & 0xFFFF))
+            tests.append(nxt > ranked[j - 1] + (entry & 0xFFFF))
         else:
-            s1 = prefix1[k]
-            diff = k * nxt - s1
-            spread = k * prefix2[k] - s1 * s1
+            s1 = prefix1[j]
+            diff = j * nxt - s1
+            spread = j * prefix2[j] - s1 * s1
             tests.append(diff > 0 and diff * diff * 4096 > entry * spread)
     if dset.direction == regs.FORWARD:
         for k, hit in zip(range(p_e, n), tests):

@@ -79,14 +79,62 @@ def test_acosd_forward_and_backward():
     assert fwd[8][3] == 6
     assert bwd[8][3] == 6
     assert fwd[8][2] == 1000
-    # a ramp where forward and backward differ: t_4 set, t_5 clear
+    # ranked 1000 x4, 2000, 2100, 9000, 9100
     levels2 = [1000] * 4 + [1000, 1000, 1000, 2000] + [1234] + [2100, 9000, 9100, 1000] + [1000] * 51
-    # ranked 1000 x4, 2000, 2100, 9000, 9100: t_4 set, t_5 clear, t_6 set, t_7 clear
     fwd2 = detect_sweep(levels2, make_set(regs.ACOSD, n=8, p=4, g=0, cen=cen, thr=thr))
     bwd2 = detect_sweep(levels2, make_set(regs.ACOSD, n=8, p=4, g=0, cen=cen, thr=thr,
                                           direction=regs.BACKWARD))
+    # forward t_4 set against X(4)
     assert fwd2[8][3] == 4
-    assert bwd2[8][3] == 8
+    # backward: all four above X(4) + 512, so every test is set
+    assert bwd2[8][3] == 4
+
+
+def interferer_sweep(seed, count, n=36, g=2, length=80, cut=40):
+    """Ramp clutter with count interferers of nearly equal level in random cells."""
+    import numpy as np
+    rng = np.random.default_rng(seed)
+    half = n // 2
+    cells = list(range(cut - g - half, cut - g)) + list(range(cut + g + 1, cut + g + half + 1))
+    levels = [20000] * length
+    order = rng.permutation(len(cells))
+    for rank, index in enumerate(order):
+        levels[cells[index]] = 20000 + 10 * rank
+    for rank, index in enumerate(order[len(cells) - count:]):
+        levels[cells[index]] = 36000 + 10 * rank
+    return levels
+
+
+@pytest.mark.parametrize("seed", [1, 2, 3])
+@pytest.mark.parametrize("count", [4, 6, 10])
+@pytest.mark.parametrize("mode,entry", [(regs.ACOSD, 1024), (regs.ACCAD, 9 * 4096)])
+def test_backward_depth_with_strong_interferers(seed, count, mode, entry):
+    # Interferers 10 codes apart do not censor one another, so each backward
+    # test must find them against the 24 lowest levels and give d = 36 - count.
+    levels = interferer_sweep(seed, count)
+    cen = {k: entry for k in range(1, 36)}
+    thr = {d: 4096 for d in range(1, 37)}
+    for direction in (regs.FORWARD, regs.BACKWARD):
+        out = detect_sweep(levels, make_set(mode, n=36, p=24, kos=27, g=2, cen=cen, thr=thr,
+                                            direction=direction))
+        assert out[40][3] == 36 - count, (direction, out[40][3])
+
+
+def test_backward_reference_is_p_lowest():
+    # ACCAD at n = 8, p = 4: ranked 100, 110, 120, 130, 200, 4000, 4010, 4020.
+    # Against the 4 lowest, X(5) = 200 is 7.6 deviations out and is censored
+    # at c_k = 9 (3 deviations), so backward every test is set and d = 4.
+    # Forward t_4 is the same test and gives d = 4 as well.
+    levels = [100] * 64
+    cells = {0: 4010, 1: 120, 2: 200, 3: 100, 5: 110, 6: 4000, 7: 4020, 8: 130}
+    for cell, value in cells.items():
+        levels[cell] = value
+    cen = {k: 9 * 4096 for k in range(1, 8)}
+    thr = {d: 4096 for d in range(1, 9)}
+    for direction in (regs.FORWARD, regs.BACKWARD):
+        out = detect_sweep(levels, make_set(regs.ACCAD, n=8, p=4, g=0, cen=cen, thr=thr,
+                                            direction=direction))
+        assert out[4][3] == 4
 
 
 def test_accad_threshold_arithmetic():
