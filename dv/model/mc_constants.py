@@ -3,6 +3,7 @@
 # mc_constants.py : censoring and detection constants by Monte Carlo
 # =============================================================================
 import argparse
+import hashlib
 import json
 import math
 import os
@@ -132,17 +133,18 @@ class Windows:
         return self.s1[:, j - 1], self.s2[:, j - 1]
 
 
-def censor_scores(win, mode, p_e):
+def censor_scores(win, mode, p_e, direction):
     """Score q_k per window and depth k = p_e .. n-1; t_k is set when const_k < q_k."""
     cols = []
     for k in range(p_e, win.n):
         nxt = win.ranked(k + 1)
+        j = detector.censor_reference(k, p_e, direction)
         if mode == regs.ACOSD:
-            cols.append(nxt - win.ranked(k))
+            cols.append(nxt - win.ranked(j))
             continue
-        s1, s2 = win.prefix(k)
-        diff = k * nxt - s1
-        spread = k * s2 - s1 * s1
+        s1, s2 = win.prefix(j)
+        diff = j * nxt - s1
+        spread = j * s2 - s1 * s1
         num = diff * diff * 4096
         safe = np.maximum(spread, 1)
         score = np.where(diff > 0, (num + safe - 1) // safe, 0)
@@ -279,8 +281,8 @@ def censor_task(job):
     out = {"n_full": n_full, "p": p, "clutter": name, "edge": edge, "n": n,
            "p_e": p_e, "windows": count, "tables": {}}
     for mode in (regs.ACOSD, regs.ACCAD):
-        scores = censor_scores(win, mode, p_e)
         for direction in (regs.FORWARD, regs.BACKWARD):
+            scores = censor_scores(win, mode, p_e, direction)
             consts = calibrate_censor(scores, direction, mode, PFC)
             depth = depths(scores, consts, direction, p_e, n)
             gains = {}
@@ -409,14 +411,24 @@ def file_name(n_full, p, tag, clutter):
 # -----------------------------------------------------------------------------
 # Cached runs
 # -----------------------------------------------------------------------------
+def code_digest():
+    digest = hashlib.sha256()
+    for path in (os.path.abspath(__file__), detector.__file__, arith.__file__):
+        with open(path, "rb") as f:
+            digest.update(f.read())
+    return digest.hexdigest()[:12]
+
+
+# A cached result is reused only by the same generator and model source, so
+# that a change to the tests or the arithmetic never picks up stale tables.
 def cache_name(cache, job):
     if len(job) == 5:
         n_full, p, name, edge, count = job
     else:
         n_full, p, edge, count = job
         name = "gauss"
-    return os.path.join(cache, "%s_n%dp%d_%s_w%d.json" % (
-        name, n_full, p, "edge" if edge else "full", count))
+    return os.path.join(cache, "%s_n%dp%d_%s_w%d_%s.json" % (
+        name, n_full, p, "edge" if edge else "full", count, code_digest()))
 
 
 def run_job(args):
@@ -519,8 +531,8 @@ def self_check(results, outdir, count=3000):
                 n, p_e = row["n"], row["p_e"]
                 win = Windows(rng, count, n, name)
                 for mode in (regs.ACOSD, regs.ACCAD):
-                    scores = censor_scores(win, mode, p_e)
                     for direction in (regs.FORWARD, regs.BACKWARD):
+                        scores = censor_scores(win, mode, p_e, direction)
                         tag = "%s_%s" % (MODE_TAG[mode], DIR_TAG[direction])
                         path = os.path.join(outdir, file_name(n_full, p, tag, name))
                         dset = detector.DetectorSet(read_load_file(path))
