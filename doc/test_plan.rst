@@ -105,6 +105,18 @@ c_accad_depth_none     acosd_accad         ACCAD depth n, nothing censored
 c_accad_depth_edge     acosd_accad         ACCAD censoring on the edge row
 =====================  ==================  ===================================
 
+The case ``backward_interferers`` runs backward ACOSD and then backward
+ACCAD at N = 36, p = 24, G = 2, M = 1 and L = 1,024 on the committed
+constants for lognormal sigma 0.355, two sweeps each. Every sweep holds
+Swerling I interferers at ICR 35 dB in three random cells of every 18, a
+pattern drawn per sweep and repeated, so every full reference window holds
+exactly six and every edge window three. Besides the bit-exact comparison,
+the case generator requires N - d >= 6 in at least 90% of the full windows
+of each sweep, which a model that took the backward reference from the k
+lowest levels fails. The case ``full_scenario`` runs the 4, 6 and 10
+interferers at ICR 25 dB in both directions, the 10 at (36, 24) so that
+they can all be censored.
+
 2.3 Excision
 ------------
 

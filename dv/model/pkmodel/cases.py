@@ -1044,7 +1044,8 @@ def full_scenario(seed):
     step = 0
     for mode in (ACOSD, ACCAD):
         for count in (4, 6, 10):
-            n, p = ((24, 16), (36, 24))[step % 2]
+            # ten interferers need N - p >= 10
+            n, p = ((24, 16), (36, 24))[step % 2] if count < 10 else (36, 24)
             direction = (FWD, BWD)[(step // 2) % 2]
             kind, shape = clutters[step % 4]
             config = dict(mode=mode, direction=direction, n=n, p=p, g=2, kos=3 * n // 4, m=1,
@@ -1076,6 +1077,57 @@ def full_scenario(seed):
         model.read(addr)
     for g in model.completed:
         assert not g.flags & (regs.FLAG_OVERRUN | regs.FLAG_NO_TRIG), g.seq
+    return c
+
+
+# -----------------------------------------------------------------------------
+# backward_interferers
+# -----------------------------------------------------------------------------
+# Backward ACOSD and ACCAD at N = 36, p = 24 with six Swerling I interferers
+# at ICR 35 dB in every full reference window, on the committed constants
+# for lognormal sigma 0.355.
+BACKWARD_ICR_DB = 35.0
+BACKWARD_SCALE = 500.0
+BACKWARD_MIN_SHARE = 0.9
+
+
+def interferer_cells(rng, length, per_half, half):
+    """Cells of per_half interferers in every half consecutive cells.
+
+    Every run of half cells holds the same count only when the pattern
+    repeats every half cells, so one random pattern is drawn per sweep.
+    """
+    pattern = rng.choice(half, per_half, replace=False)
+    return sorted(int(start + x) for start in range(0, length, half) for x in pattern
+                  if start + x < length)
+
+
+def backward_interferers(seed):
+    c = Case("backward_interferers", seed)
+    n, p, g, length, count = 36, 24, 2, 1024, 6
+    half = n // 2
+    kind, shape = "lognormal", 0.355
+    mean_power = float(np.mean(np.abs(stimulus.clutter_amplitude(
+        np.random.default_rng(0), 20000, kind, shape, BACKWARD_SCALE)) ** 2))
+    for step, mode in enumerate((ACOSD, ACCAD)):
+        sweeps = []
+        for _ in range(2):
+            z = stimulus.clutter_amplitude(c.rng, length, kind, shape, BACKWARD_SCALE)
+            cells = interferer_cells(c.rng, length, count // 2, half)
+            z = stimulus.add_targets(z, [(x, stimulus.target_amplitude(
+                c.rng, mean_power * stimulus.db(BACKWARD_ICR_DB), 1)) for x in cells])
+            sweeps.append(stimulus.quantize(z))
+        c.step([([sweep], 0x1800 + 2 * step + k) for k, sweep in enumerate(sweeps)],
+               mode=mode, direction=BWD, n=n, p=p, g=g, kos=3 * n // 4, m=1, length=length,
+               scalars=offsets(), tables=censor_constants(mode, BWD, n, p, kind, shape))
+
+    # most full windows must have all six interferers censored
+    reach = g + half
+    for group in c.model.completed:
+        depths = [d for r, (_, _, _, d, _) in enumerate(group.decisions)
+                  if reach <= r <= length - 1 - reach]
+        share = sum(n - d >= count for d in depths) / len(depths)
+        assert share >= BACKWARD_MIN_SHARE, (group.seq, share)
     return c
 
 
@@ -1775,6 +1827,7 @@ CASES = {
     "midsweep_reprogram": midsweep_reprogram,
     "quad_instances": quad_instances,
     "full_scenario": full_scenario,
+    "backward_interferers": backward_interferers,
     "sink_merge": sink_merge,
     "apb_errors": apb_errors,
     "enable_midsweep": enable_midsweep,
