@@ -23,9 +23,10 @@ with its group's L, M, azimuth, SHORT and lost flags. A responder in the
 testbench stands in for the clutter map. It answers every tap beat exactly
 PK_CMAP_LAT cycles later from the case's return plan (``map.txt``, one line
 per cell with sequence number, range, validity and threshold), and drives
-``map_valid`` low and a random threshold in every other cycle. A case without
-a plan gets no valid return, which is the tied-low return of a detector
-without a map.
+``map_valid`` low and a random threshold in every other cycle, or
+``map_valid`` high when the case's ``params.txt`` sets ``map_idle_valid``. A
+case without a plan gets no valid return, which is the tied-low return of a
+detector without a map.
 
 Each feature has a cover point in the bound checker ``pk_cfar_cov``. ``make
 coverage`` runs every case on a coverage build, merges the runs, and fails
@@ -170,6 +171,11 @@ detector runs a sweep in mode 2, and the next group takes the new mode.
 Decisions, thresholds and the MAP bit of every record are checked against
 the model, and mode 0 with a valid return gives the decisions of the CFAR
 detector alone.
+
+The case ``cmap_idle_valid`` runs one sweep of L = 64 in CA and CMAP_MODE 2
+with ``map_valid`` high in every cycle that is not a return cycle, from reset
+on, and a random threshold in those cycles. The return cycles carry a valid
+bit and a threshold drawn per cell, so both MAP values occur.
 
 =====================  ==================  ===================================
 Cover point            Case                Feature

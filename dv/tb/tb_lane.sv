@@ -59,6 +59,7 @@ module tb_lane #(
   int         seed;
   int         sweep_budget;
   int         max_errors;
+  logic       map_idle_valid;
 
   // ===========================================================================
   // Run state
@@ -150,6 +151,7 @@ module tb_lane #(
     stall_until    = -1;
     watchdog       = 100000;
     case_instances = 1;
+    map_idle_valid = 1'b0;
     seed           = 1;
     fd = open_case_file({case_dir, "/params.txt"});
     line_no = 0;
@@ -162,6 +164,7 @@ module tb_lane #(
         "sink_stall_until": stall_until = value;
         "watchdog":         watchdog = value;
         "instances":        case_instances = value;
+        "map_idle_valid":   map_idle_valid = value != 0;
         default:            ;
       endcase
     end
@@ -578,8 +581,9 @@ module tb_lane #(
   // Clutter map responder
   // ===========================================================================
   // Each tap beat is answered exactly PK_CMAP_LAT cycles later from the case's
-  // plan. Every other cycle carries map_valid low and a random threshold, so
-  // a return taken in the wrong cycle shows.
+  // plan. Every other cycle carries a random threshold, so a return taken in
+  // the wrong cycle shows, and map_valid low, or high when the case sets
+  // map_idle_valid.
   logic [PK_CMAP_LAT-1:0] resp_beat;
   logic [           16:0] resp_data  [PK_CMAP_LAT];
   logic [           63:0] junk_state;
@@ -601,7 +605,7 @@ module tb_lane #(
     end
   end
 
-  assign map_valid     = resp_beat[PK_CMAP_LAT-1] && resp_data[PK_CMAP_LAT-1][16];
+  assign map_valid     = resp_beat[PK_CMAP_LAT-1] ? resp_data[PK_CMAP_LAT-1][16] : map_idle_valid;
   assign map_threshold = resp_beat[PK_CMAP_LAT-1] ? resp_data[PK_CMAP_LAT-1][15:0] : junk_state[31:16];
 
   // ===========================================================================

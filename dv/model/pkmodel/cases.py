@@ -1747,14 +1747,15 @@ def map_plan_source(c, plan):
         if g.azim not in plan:
             return None
         valid = int(plan[g.azim])
-        out = []
-        for hit, x0, thr, depth in cfar:
-            pick = int(c.rng.integers(0, 10))
-            value = (thr, thr + 1, thr - 1, x0, x0 - 1, x0 + 1, 0xFFFF, 0,
-                     int(c.rng.integers(0, 1 << 16)), thr + 0x400)[pick]
-            out.append((valid, min(max(value, 0), 0xFFFF)))
-        return out
+        return [(valid, map_threshold(c, x0, thr)) for hit, x0, thr, depth in cfar]
     return source
+
+
+def map_threshold(c, x0, thr):
+    pick = int(c.rng.integers(0, 10))
+    value = (thr, thr + 1, thr - 1, x0, x0 - 1, x0 + 1, 0xFFFF, 0,
+             int(c.rng.integers(0, 1 << 16)), thr + 0x400)[pick]
+    return min(max(value, 0), 0xFFFF)
 
 
 def cmap_modes(seed):
@@ -1809,6 +1810,30 @@ def cmap_modes(seed):
     return c
 
 
+# -----------------------------------------------------------------------------
+# cmap_idle_valid
+# -----------------------------------------------------------------------------
+# The responder holds map_valid high in every cycle that is not a return
+# cycle, from reset on, and answers the return cycles with a valid bit and a
+# threshold drawn per cell.
+def cmap_idle_valid(seed):
+    c = Case("cmap_idle_valid", seed)
+    c.params["map_idle_valid"] = 1
+    length = 64
+
+    def source(g, cfar):
+        return [(int(c.rng.random() < 0.75), map_threshold(c, x0, thr))
+                for hit, x0, thr, depth in cfar]
+
+    c.model.map_source = source
+    targets = [(2, 20), (20, 14), (33, 9), (45, 18), (62, 20)]
+    c.step([([c.scene(length, targets=targets)], 0x590)], mode=CA, n=16, p=8, g=2, kos=12,
+           m=1, length=length, scalars=offsets(), cmap=CMAP_MAP)
+    decisions = c.model.completed[0].decisions
+    assert {d[4] for d in decisions} == {0, 1}
+    return c
+
+
 CASES = {
     "smoke_ca": smoke_ca,
     "ca_family": ca_family,
@@ -1838,4 +1863,5 @@ CASES = {
     "commit_idle": commit_idle,
     "dropped_tail": dropped_tail,
     "cmap_modes": cmap_modes,
+    "cmap_idle_valid": cmap_idle_valid,
 }
