@@ -193,7 +193,8 @@ cycles apart within a sweep, ``tap_first`` and ``tap_last`` at ranges 0 and
 L-1, ranges in order, the group fields constant over a sweep, sequence
 numbers in order, and the decision of each tapped cell 43 cycles after its
 tap beat with the same range, level and sequence number. It also asserts
-that ``map_valid`` is high only PK_CMAP_LAT cycles after a tap beat.
+that the return is known PK_CMAP_LAT cycles after every tap beat, and
+accepts any value of ``map_valid`` and ``map_threshold`` in other cycles.
 
 3 Input and integration
 =======================

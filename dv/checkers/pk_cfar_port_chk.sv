@@ -327,16 +327,12 @@ module pk_cfar_port_chk #(
   else $error("port: decision of range %0d without its tap beat %0d cycles before", dec_range,
                TAP_TO_DEC);
 
-  // The return belongs to the environment, which must answer exactly
-  // PK_CMAP_LAT cycles after each tap beat and hold map_valid low otherwise.
-  a_map_align :
-  assert property (disable iff (!rst_n) map_valid |-> $past(tap_valid, PK_CMAP_LAT))
-  else $error("port: map_valid not %0d cycles after a tap beat", PK_CMAP_LAT);
-
+  // The detector samples the return only PK_CMAP_LAT cycles after a tap
+  // beat, so both inputs may take any value in every other cycle.
   a_map_known :
-  assert property (disable iff (!rst_n) !$isunknown(map_valid) &&
+  assert property (disable iff (!rst_n) $past(tap_valid, PK_CMAP_LAT) |-> !$isunknown(map_valid) &&
       (!map_valid || !$isunknown(map_threshold)))
-  else $error("port: map return unknown");
+  else $error("port: map return unknown in a return cycle");
 
   // ---------------------------------------------------------------------------
   // Cover points
@@ -344,7 +340,7 @@ module pk_cfar_port_chk #(
   c_tap_sweep_end :
   cover property (tap_valid && tap_last);
   c_map_return :
-  cover property (map_valid);
+  cover property ($past(tap_valid, PK_CMAP_LAT) && map_valid);
   c_in_stall :
   cover property (s_axis_tvalid && !s_axis_tready);
   c_out_stall :
