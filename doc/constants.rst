@@ -64,11 +64,12 @@ the depths in the order the priority visits them, as follows.
 * Forward. The tests are visited from k = p_e upwards and the first set
   test gives d = k. The constants are chosen in that order so that
   P(d = k) = Pfc/(n - p_e) for every k from p_e to n-1.
-* Backward. The first test visited is k = n-1, and d < n exactly when
-  t_(n-1) is set, so the last table entry alone sets P(d < n) = Pfc. Every
-  other test is given the same homogeneous error probability,
-  P(t_k set) = Pfc, which is the rule of the thesis (sections 4.2.3 and
-  4.3.4). These entries only decide how deep a false censoring goes.
+* Backward. Every test takes its reference from the p_e lowest levels.
+  The first test visited is k = n-1, and d < n exactly when t_(n-1) is
+  set, so the last table entry alone sets P(d < n) = Pfc. Every other test
+  is given the same homogeneous error probability, P(t_k set) = Pfc, which
+  is the rule of the thesis (sections 4.2.3 and 4.3.4). These entries only
+  decide how deep a false censoring goes.
 
 Spreading the backward depths equally would need tests at low depths that
 are set in most homogeneous windows, so a single interferer would then
@@ -85,8 +86,9 @@ windows of n cells are drawn, converted to levels by the converter
 arithmetic and sorted. The tests and thresholds are evaluated on the sorted
 levels and their prefix sums with the integer formulas of the detector
 arithmetic document. For every depth k the test is written as
-t_k = (constant_k < q_k), with q_k the gap X(k+1) - X(k) for ACOSD and
-ceil(4096 D_k^2 / (k S2(k) - S1(k)^2)) for D_k > 0 for ACCAD, so each entry
+t_k = (constant_k < q_k), with j = k forward and j = p_e backward, and q_k
+the gap X(k+1) - X(j) for ACOSD and
+ceil(4096 D_k^2 / (j S2(j) - S1(j)^2)) for D_k > 0 for ACCAD, so each entry
 is the integer whose count of set tests is nearest its target.
 
 3.2 Detection factors
@@ -118,8 +120,9 @@ The seeds are NumPy ``SeedSequence`` values. The calibration uses entropy 1
 with spawn key (N, p, clutter index, row), the clutter index being the
 order of the table in section 1 and the row 0 for full and 1 for edge. The
 acceptance uses entropy 2 with the point index of section 6 as spawn key.
-The whole set takes about two minutes on 8 cores, and each (N, p), point and
-row is cached in the build tree. The generator then compares its vectorised
+``make constants STATS_JOBS=3`` takes about two minutes for the whole set,
+and each (N, p), point and row is cached in the build tree under a digest of
+the generator and model source. The generator then compares its vectorised
 depth and threshold with the reference model on 3,000 fresh windows per
 table (192,000 in all) and stops on any difference.
 
@@ -175,14 +178,14 @@ within it. The ACOSD offsets alpha_k grow with the spread of the levels.
 =======  ========  =======  =======  ===============  ===============
 (N, p)   Point     gamma_N  g_N      alpha_(N-1) F/B  c_(N-1) F/B
 =======  ========  =======  =======  ===============  ===============
-(24,16)  logn0355  1.465    3.633    2.398 / 1.795    24.32 / 16.34
-(24,16)  logn0700  1.465    3.633    4.739 / 3.544    24.18 / 16.31
-(24,16)  weib1500  1.226    2.443    2.693 / 2.087     9.75 /  7.19
-(24,16)  weib3000  1.227    2.444    1.349 / 1.044     9.71 /  7.20
-(36,24)  logn0355  1.350    3.433    2.376 / 1.701    22.93 / 15.36
-(36,24)  logn0700  1.350    3.432    4.685 / 3.348    23.07 / 15.36
-(36,24)  weib1500  1.160    2.280    2.532 / 1.874     8.63 /  6.42
-(36,24)  weib3000  1.160    2.280    1.264 / 0.938     8.61 /  6.44
+(24,16)  logn0355  1.465    3.633    2.398 / 3.077    24.32 / 55.54
+(24,16)  logn0700  1.465    3.633    4.739 / 6.082    24.18 / 55.52
+(24,16)  weib1500  1.226    2.443    2.693 / 4.208     9.75 / 21.09
+(24,16)  weib3000  1.227    2.444    1.349 / 2.106     9.71 / 21.06
+(36,24)  logn0355  1.350    3.433    2.376 / 3.169    22.93 / 50.02
+(36,24)  logn0700  1.350    3.432    4.685 / 6.248    23.07 / 50.13
+(36,24)  weib1500  1.160    2.280    2.532 / 4.176     8.63 / 17.50
+(36,24)  weib3000  1.160    2.280    1.264 / 2.089     8.61 / 17.47
 =======  ========  =======  =======  ===============  ===============
 
 ``make constants-check`` regenerates every file into the build tree and
@@ -227,47 +230,44 @@ failure.
 6.2 Results
 -----------
 
-The results are given in the table below, for the full row. Every point
-passes. The reference model and the RTL gave the same figures, because the
-testbench matched all 208,896 decisions of every point with the model's and
-reported no error. The RTL figures were taken from those matched expected
-decisions, since the testbench does not yet write a decision log.
+The results of ``make stats-model`` are given in the table below, for the
+full row. Every point passes.
 
 ==========================  ====  ==========  ==========
 Point                       Hits  Pfa         P(d < N)
 ==========================  ====  ==========  ==========
 acosd_fwd_n24p16_logn0355   185   0.911e-3    0.945e-2
-acosd_bwd_n24p16_logn0355   190   0.935e-3    0.993e-2
+acosd_bwd_n24p16_logn0355   188   0.925e-3    1.096e-2
 accad_fwd_n24p16_logn0355   213   1.048e-3    1.037e-2
-accad_bwd_n24p16_logn0355   197   0.970e-3    0.851e-2
+accad_bwd_n24p16_logn0355   202   0.994e-3    0.917e-2
 acosd_fwd_n24p16_logn0700   200   0.984e-3    0.993e-2
-acosd_bwd_n24p16_logn0700   205   1.009e-3    0.983e-2
+acosd_bwd_n24p16_logn0700   203   0.999e-3    0.903e-2
 accad_fwd_n24p16_logn0700   218   1.073e-3    1.047e-2
-accad_bwd_n24p16_logn0700   228   1.122e-3    1.119e-2
+accad_bwd_n24p16_logn0700   232   1.142e-3    1.090e-2
 acosd_fwd_n24p16_weib1500   198   0.975e-3    0.978e-2
-acosd_bwd_n24p16_weib1500   208   1.024e-3    1.069e-2
+acosd_bwd_n24p16_weib1500   208   1.024e-3    0.938e-2
 accad_fwd_n24p16_weib1500   184   0.906e-3    0.998e-2
-accad_bwd_n24p16_weib1500   216   1.063e-3    1.009e-2
+accad_bwd_n24p16_weib1500   207   1.019e-3    0.987e-2
 acosd_fwd_n24p16_weib3000   213   1.048e-3    0.922e-2
-acosd_bwd_n24p16_weib3000   203   0.999e-3    1.036e-2
+acosd_bwd_n24p16_weib3000   206   1.014e-3    0.905e-2
 accad_fwd_n24p16_weib3000   220   1.083e-3    1.061e-2
-accad_bwd_n24p16_weib3000   184   0.906e-3    0.945e-2
+accad_bwd_n24p16_weib3000   179   0.881e-3    0.980e-2
 acosd_fwd_n36p24_logn0355   195   0.971e-3    1.127e-2
-acosd_bwd_n36p24_logn0355   213   1.061e-3    0.866e-2
+acosd_bwd_n36p24_logn0355   214   1.066e-3    1.013e-2
 accad_fwd_n36p24_logn0355   189   0.942e-3    0.994e-2
-accad_bwd_n36p24_logn0355   188   0.937e-3    0.791e-2
+accad_bwd_n36p24_logn0355   193   0.962e-3    0.841e-2
 acosd_fwd_n36p24_logn0700   224   1.116e-3    1.054e-2
-acosd_bwd_n36p24_logn0700   208   1.036e-3    0.953e-2
+acosd_bwd_n36p24_logn0700   209   1.041e-3    0.949e-2
 accad_fwd_n36p24_logn0700   194   0.966e-3    1.153e-2
-accad_bwd_n36p24_logn0700   226   1.126e-3    1.081e-2
+accad_bwd_n36p24_logn0700   230   1.146e-3    1.022e-2
 acosd_fwd_n36p24_weib1500   196   0.976e-3    1.085e-2
-acosd_bwd_n36p24_weib1500   208   1.036e-3    1.048e-2
+acosd_bwd_n36p24_weib1500   209   1.041e-3    1.086e-2
 accad_fwd_n36p24_weib1500   172   0.857e-3    1.014e-2
-accad_bwd_n36p24_weib1500   203   1.011e-3    1.051e-2
+accad_bwd_n36p24_weib1500   214   1.066e-3    1.003e-2
 acosd_fwd_n36p24_weib3000   185   0.922e-3    1.098e-2
-acosd_bwd_n36p24_weib3000   222   1.106e-3    0.971e-2
+acosd_bwd_n36p24_weib3000   223   1.111e-3    0.951e-2
 accad_fwd_n36p24_weib3000   207   1.031e-3    1.019e-2
-accad_bwd_n36p24_weib3000   199   0.991e-3    0.961e-2
+accad_bwd_n36p24_weib3000   201   1.001e-3    1.068e-2
 os_n24p16_gauss             210   1.034e-3    closed 0.999e-3, +0.49 SE
 os_n36p24_gauss             184   0.917e-3    closed 1.002e-3, -1.21 SE
 ==========================  ====  ==========  ==========
