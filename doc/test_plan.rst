@@ -569,9 +569,9 @@ report-cover               A full detection FIFO, a drop, a full summary
                            sweeps merged into it
 =========================  ===================================================
 
-The level cover checks cycle 320 alone, with the bank data tied to zero,
+The level cover checks cycle 328 alone, with the bank data tied to zero,
 because checking every cycle up to it takes longer than the time-out. A
-second sweep of L = 24 reaches its first slot beat at cycle 313 at the
+second sweep of L = 24 reaches its first slot beat at cycle 321 at the
 earliest.
 
 8.5 Assertions in simulation

@@ -14,8 +14,8 @@ seq_cover: depth 52
 level_ind: mode prove
 level_ind: depth 24
 level_cover: mode cover
-level_cover: depth 321
-level_cover: skip 320
+level_cover: depth 329
+level_cover: skip 328
 pipe: mode prove
 pipe: depth 60
 pipe_cover: mode cover
