@@ -23,9 +23,10 @@ with its group's L, M, azimuth, SHORT and lost flags. A responder in the
 testbench stands in for the clutter map. It answers every tap beat exactly
 PK_CMAP_LAT cycles later from the case's return plan (``map.txt``, one line
 per cell with sequence number, range, validity and threshold), and drives
-``map_valid`` low and a random threshold in every other cycle. A case without
-a plan gets no valid return, which is the tied-low return of a detector
-without a map.
+``map_valid`` low and a random threshold in every other cycle, or
+``map_valid`` high when the case's ``params.txt`` sets ``map_idle_valid``. A
+case without a plan gets no valid return, which is the tied-low return of a
+detector without a map.
 
 Each feature has a cover point in the bound checker ``pk_cfar_cov``. ``make
 coverage`` runs every case on a coverage build, merges the runs, and fails
@@ -105,6 +106,18 @@ c_accad_depth_none     acosd_accad         ACCAD depth n, nothing censored
 c_accad_depth_edge     acosd_accad         ACCAD censoring on the edge row
 =====================  ==================  ===================================
 
+The case ``backward_interferers`` runs backward ACOSD and then backward
+ACCAD at N = 36, p = 24, G = 2, M = 1 and L = 1,024 on the committed
+constants for lognormal sigma 0.355, two sweeps each. Every sweep holds
+Swerling I interferers at ICR 35 dB in three random cells of every 18, a
+pattern drawn per sweep and repeated, so every full reference window holds
+exactly six and every edge window three. Besides the bit-exact comparison,
+the case generator requires N - d >= 6 in at least 90% of the full windows
+of each sweep, which a model that took the backward reference from the k
+lowest levels fails. The case ``full_scenario`` runs the 4, 6 and 10
+interferers at ICR 25 dB in both directions, the 10 at (36, 24) so that
+they can all be censored.
+
 2.3 Excision
 ------------
 
@@ -159,6 +172,11 @@ Decisions, thresholds and the MAP bit of every record are checked against
 the model, and mode 0 with a valid return gives the decisions of the CFAR
 detector alone.
 
+The case ``cmap_idle_valid`` runs one sweep of L = 64 in CA and CMAP_MODE 2
+with ``map_valid`` high in every cycle that is not a return cycle, from reset
+on, and a random threshold in those cycles. The return cycles carry a valid
+bit and a threshold drawn per cell, so both MAP values occur.
+
 =====================  ==================  ===================================
 Cover point            Case                Feature
 =====================  ==================  ===================================
@@ -173,9 +191,10 @@ c_cmap_invalid         cmap_modes          Invalid return in mode 1 or 2
 The port checker asserts the tap protocol in every run: beats exactly 8
 cycles apart within a sweep, ``tap_first`` and ``tap_last`` at ranges 0 and
 L-1, ranges in order, the group fields constant over a sweep, sequence
-numbers in order, and the decision of each tapped cell 43 cycles after its
+numbers in order, and the decision of each tapped cell 51 cycles after its
 tap beat with the same range, level and sequence number. It also asserts
-that ``map_valid`` is high only PK_CMAP_LAT cycles after a tap beat.
+that the return is known PK_CMAP_LAT cycles after every tap beat, and
+accepts any value of ``map_valid`` and ``map_threshold`` in other cycles.
 
 3 Input and integration
 =======================
@@ -550,9 +569,9 @@ report-cover               A full detection FIFO, a drop, a full summary
                            sweeps merged into it
 =========================  ===================================================
 
-The level cover checks cycle 320 alone, with the bank data tied to zero,
+The level cover checks cycle 328 alone, with the bank data tied to zero,
 because checking every cycle up to it takes longer than the time-out. A
-second sweep of L = 24 reaches its first slot beat at cycle 313 at the
+second sweep of L = 24 reaches its first slot beat at cycle 321 at the
 earliest.
 
 8.5 Assertions in simulation
