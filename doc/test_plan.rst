@@ -1861,9 +1861,9 @@ cmap-axi-out       k-induction, depth 2     At most 4 bursts outstanding each   
                                             way, quiet in reset
 cmap-axi-cover     cover, depth 60          4 bursts outstanding each way, row    2
                                             read and write ending together
-cmap-cell          k-induction, depth 8     Return 6 cycles after its beat, valid 5
-                                            as its group was decided, 0 when
-                                            invalid
+cmap-cell          k-induction, depth 8     Return 6 cycles after its beat,       5
+                                            valid as its group was decided, 0
+                                            when invalid
 cmap-top           bounded, depth 24        Read after write, buffer and          300
                                             accumulator ownership, loading
                                             rules, return slot, whole groups
