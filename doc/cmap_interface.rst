@@ -230,7 +230,8 @@ its first group until one of the following ends it:
 * the first cycle in which ENABLE is clear and no group is open,
 * CLEAR or a geometry change.
 
-A visit ended by CLEAR, a geometry change or a cut group is dropped (Section
+A visit ended by CLEAR, a geometry change or a cut group is dropped, and so
+is a visit that still waits for its on-demand read at a later clear (Section
 5.6). Any other visit is updated when at least one of its groups was
 accumulated, and otherwise leaves its row and its count unchanged.
 
@@ -248,27 +249,48 @@ group's returns are valid when it is mapped and the count that its visit
 took is at least LEARN, with LEARN as sampled at the group's first cell.
 Otherwise every return of the group is invalid.
 
-A row becomes complete in one of four ways:
+A row becomes complete in one of five ways:
 
-* at once, when the bin's count is 0,
+* at once, when the bin's count is 0, whatever the row buffers, the row
+  reads and the memory are doing,
 * when the prefetched row of the bin is complete as the visit starts,
 * when the last beat of its on-demand read arrives without an error,
 * for a pending row, when the update of the previous visit of the bin
-  finishes and hands over its buffer (Section 7.3).
+  finishes and hands over its buffer (Section 7.3),
+* when another row buffer holds the newest row of the bin or is reading it
+  and the visit takes that buffer, at once or when that read ends without
+  an error.
+
+A row shared in the fifth way is the visit's own from the cycle in which the
+visit takes the buffer, and so is the outcome of its read. After a shared
+read that ends with an error the row never becomes complete, the visit is
+updated as after a read error of its own (Section 6.1), and the error is
+counted once. A prefetch still in flight as the visit starts is shared in
+this way. So is the buffer of a visit that ends without an update or is
+dropped. A new visit does not take that buffer at its first cell, but when
+it is in the same bin and takes no other buffer there, it takes that buffer
+in the next cycle. When no row buffer is free as a group cuts a group of its
+own bin (Section 8) and the bin's count is not 0, the new visit thus has its
+first group unmapped and its later groups mapped once the row is complete.
+The cut visit writes nothing, so its buffer holds the bin's newest row.
 
 A row read with an error never becomes complete, so no group of that visit
-is mapped. The decisions of a group are taken once, between its first and
-its second tap beat. A group whose row becomes complete later stays
-unmapped, and the following groups of the visit are mapped.
+is mapped. The decisions of a group are taken once, in the cycle after its
+``tap_first`` beat. A row read is complete for them when the handshake of
+its last R beat is at least one cycle before the ``tap_first`` beat, and a
+pending row when the update finishes in the cycle of the ``tap_first`` beat
+or earlier. A group whose row becomes complete later stays unmapped, and the
+following groups of the visit are mapped.
 
 5.5 Accumulation
 ----------------
 
 A group is accumulated when it is accepted, it is not oversize, neither
 ``tap_short`` nor ``tap_lost`` is set, and its visit's accumulator is free
-at its first cell. Two accumulators alternate by visit. The accumulator of a
-visit is free once the update or drop of the visit two before has read it
-out, so a group that finds it still held is not accumulated and is counted.
+at its first cell. Two accumulators alternate by visit. An accumulator is
+held by the last visit that accumulated into it until that visit's update
+has read it out or the visit is dropped, so a group that finds it still held
+is not accumulated and is counted.
 Flagged groups are mapped as usual, because their returns are still useful,
 but they are not accumulated, because a short sweep's missing cells read as
 the floor code.
@@ -302,7 +324,8 @@ the count table, and a write error on it sets no count to 0.
 A visit that ended before the clear, with its row complete or its read
 ended with an error, is still updated after the clear with its own bin, n,
 BASE and K. Its update is counted in CNT_VISITS and writes its row to
-memory as above, and it enters no count.
+memory as above, and it enters no count. A visit that ended before the clear
+and still waits for its on-demand read is dropped.
 
 6 Update
 ========
@@ -315,6 +338,11 @@ The update starts when the update unit is free and the visit's row is
 complete or its read has ended with an error. Updates start in the order in
 which their visits ended. A visit whose row read ended with an error is
 updated as a row of count 0.
+
+The update works in a row buffer. A visit that ended without one takes the
+next buffer that becomes free before any other use of the buffers, so the
+update of a visit of count 0 can also wait for a row write or row read in
+progress to free a buffer. It waits for no row read of its own.
 
 A visit that took its row from the buffer of the previous update of its bin
 (Section 7.3) is updated in that same buffer, so its update also waits for
@@ -397,14 +425,20 @@ two bins per group is therefore followed, and after a reversal the prefetch
 follows the new direction. The step is kept across CLEAR and geometry
 changes. The first accepted group after a geometry change does not change
 it, and the next change of bin is measured from that group's bin. A row of
-count 0 needs no read. A pending row is not fetched.
+count 0 needs no read. A pending row is not fetched. A prefetch that ends
+with an error is issued again while its visit runs, and each such read
+counts in CNT_READ_ERR. A prefetched row is dropped when no visit is open.
+Whether a prefetched row that the next visit does not take is still held
+for a later visit is free.
 
 When a visit starts in the prefetched bin and its row is complete, its
 groups are mapped from the first. Otherwise the row is read on demand, and
 the first group after a jump or a reversal is not mapped. The on-demand
 read is requested when the visit starts. It is issued once no other row
 read is in progress and a row buffer is free, which can be after the visit
-has ended, and the visit's update then waits for it.
+has ended, and the visit's update then waits for it. Waiting reads are
+issued for the open visit first, then for ended visits in the order in which
+they ended, and the prefetch last.
 
 7.3 Pending rows and read-after-write order
 -------------------------------------------
@@ -687,7 +721,9 @@ CLEAR and a group's first cell                     The group sees the counts bef
                                                    group's last beat.
 CLEAR and the first cell of a group in a new bin   The old visit ended at that first cell,
                                                    before the clear, so its update writes its
-                                                   row but enters no count (Section 5.6).
+                                                   row but enters no count, unless it still
+                                                   waits for its read and is dropped
+                                                   (Section 5.6).
 CLEAR while an update or row write runs            They complete in memory and enter no count
 CLEAR and the last response of a row write         The response belongs to a write from before
                                                    the clear and changes no count

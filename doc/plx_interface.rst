@@ -406,6 +406,15 @@ A plot that closes while the queue is full is dropped, counted in
 CNT_DROPPED and raises IRQ_STATUS.DROPPED. Nothing in the pass waits for the
 sink.
 
+The report path takes a plot at the earliest in the fourth cycle after its
+close, 8 cycles after its previous take and, while it holds two plots, in
+cycle 2 after the ``m_axis_tlast`` beat that ends one of them. The entry is
+freed at the end of the cycle after the take at the earliest. Both can come
+later in cycles in which the pass reads or writes the plot storage or
+returns ids, so outside the arrangements of Section 7.2 a close into a full
+queue after that earliest free may either be dropped or take the freed
+entry.
+
 5.2 Qualification
 -----------------
 
@@ -496,7 +505,7 @@ the beats do not change while ``m_axis_tready`` is low. Records are never
 split. The report path takes at most one plot every 8 cycles from the close
 queue, while a sink that accepts every beat would take one every 5. The
 budget is set by the sweeps instead. Every plot starts from a run, and a
-sweep of L cells holds at most L runs and lasts 8 L + 77 cycles at
+sweep of L cells holds at most L runs and lasts 8 L + 85 cycles at
 ``pk_cfar``, so over any stretch of sweeps no more plots close than the
 report path can take, apart from the plots already open at its start. With a
 sink that accepts every beat, the close queue therefore only absorbs bursts,
@@ -729,7 +738,10 @@ end of cycle 3. This holds when its previous take was at least 8 cycles
 before cycle 2, unless the pass reads or writes the plot storage in cycle 1
 or returns an id in cycle 2, which a flush that starts in cycle 3 or later
 never does. A close in cycle 3 therefore finds the queue full and is
-dropped, and a close in cycle 4 takes the freed entry.
+dropped, and a close in cycle 4 takes the freed entry. A flush that closes a
+plot in cycle 2 returns that plot's id in the same cycle, because the close
+is dropped. Such a flush holds the free until its last close, so each of its
+closes into the full queue is dropped.
 
 CNT_PLOT_FULL is placed with the following arrangement. PLOT_MAX plots are
 open, no sweep is in progress, no flush is due and the input FIFO is empty.

@@ -1044,7 +1044,8 @@ def full_scenario(seed):
     step = 0
     for mode in (ACOSD, ACCAD):
         for count in (4, 6, 10):
-            n, p = ((24, 16), (36, 24))[step % 2]
+            # ten interferers need N - p >= 10
+            n, p = ((24, 16), (36, 24))[step % 2] if count < 10 else (36, 24)
             direction = (FWD, BWD)[(step // 2) % 2]
             kind, shape = clutters[step % 4]
             config = dict(mode=mode, direction=direction, n=n, p=p, g=2, kos=3 * n // 4, m=1,
@@ -1076,6 +1077,57 @@ def full_scenario(seed):
         model.read(addr)
     for g in model.completed:
         assert not g.flags & (regs.FLAG_OVERRUN | regs.FLAG_NO_TRIG), g.seq
+    return c
+
+
+# -----------------------------------------------------------------------------
+# backward_interferers
+# -----------------------------------------------------------------------------
+# Backward ACOSD and ACCAD at N = 36, p = 24 with six Swerling I interferers
+# at ICR 35 dB in every full reference window, on the committed constants
+# for lognormal sigma 0.355.
+BACKWARD_ICR_DB = 35.0
+BACKWARD_SCALE = 500.0
+BACKWARD_MIN_SHARE = 0.9
+
+
+def interferer_cells(rng, length, per_half, half):
+    """Cells of per_half interferers in every half consecutive cells.
+
+    Every run of half cells holds the same count only when the pattern
+    repeats every half cells, so one random pattern is drawn per sweep.
+    """
+    pattern = rng.choice(half, per_half, replace=False)
+    return sorted(int(start + x) for start in range(0, length, half) for x in pattern
+                  if start + x < length)
+
+
+def backward_interferers(seed):
+    c = Case("backward_interferers", seed)
+    n, p, g, length, count = 36, 24, 2, 1024, 6
+    half = n // 2
+    kind, shape = "lognormal", 0.355
+    mean_power = float(np.mean(np.abs(stimulus.clutter_amplitude(
+        np.random.default_rng(0), 20000, kind, shape, BACKWARD_SCALE)) ** 2))
+    for step, mode in enumerate((ACOSD, ACCAD)):
+        sweeps = []
+        for _ in range(2):
+            z = stimulus.clutter_amplitude(c.rng, length, kind, shape, BACKWARD_SCALE)
+            cells = interferer_cells(c.rng, length, count // 2, half)
+            z = stimulus.add_targets(z, [(x, stimulus.target_amplitude(
+                c.rng, mean_power * stimulus.db(BACKWARD_ICR_DB), 1)) for x in cells])
+            sweeps.append(stimulus.quantize(z))
+        c.step([([sweep], 0x1800 + 2 * step + k) for k, sweep in enumerate(sweeps)],
+               mode=mode, direction=BWD, n=n, p=p, g=g, kos=3 * n // 4, m=1, length=length,
+               scalars=offsets(), tables=censor_constants(mode, BWD, n, p, kind, shape))
+
+    # most full windows must have all six interferers censored
+    reach = g + half
+    for group in c.model.completed:
+        depths = [d for r, (_, _, _, d, _) in enumerate(group.decisions)
+                  if reach <= r <= length - 1 - reach]
+        share = sum(n - d >= count for d in depths) / len(depths)
+        assert share >= BACKWARD_MIN_SHARE, (group.seq, share)
     return c
 
 
@@ -1695,14 +1747,15 @@ def map_plan_source(c, plan):
         if g.azim not in plan:
             return None
         valid = int(plan[g.azim])
-        out = []
-        for hit, x0, thr, depth in cfar:
-            pick = int(c.rng.integers(0, 10))
-            value = (thr, thr + 1, thr - 1, x0, x0 - 1, x0 + 1, 0xFFFF, 0,
-                     int(c.rng.integers(0, 1 << 16)), thr + 0x400)[pick]
-            out.append((valid, min(max(value, 0), 0xFFFF)))
-        return out
+        return [(valid, map_threshold(c, x0, thr)) for hit, x0, thr, depth in cfar]
     return source
+
+
+def map_threshold(c, x0, thr):
+    pick = int(c.rng.integers(0, 10))
+    value = (thr, thr + 1, thr - 1, x0, x0 - 1, x0 + 1, 0xFFFF, 0,
+             int(c.rng.integers(0, 1 << 16)), thr + 0x400)[pick]
+    return min(max(value, 0), 0xFFFF)
 
 
 def cmap_modes(seed):
@@ -1757,6 +1810,30 @@ def cmap_modes(seed):
     return c
 
 
+# -----------------------------------------------------------------------------
+# cmap_idle_valid
+# -----------------------------------------------------------------------------
+# The responder holds map_valid high in every cycle that is not a return
+# cycle, from reset on, and answers the return cycles with a valid bit and a
+# threshold drawn per cell.
+def cmap_idle_valid(seed):
+    c = Case("cmap_idle_valid", seed)
+    c.params["map_idle_valid"] = 1
+    length = 64
+
+    def source(g, cfar):
+        return [(int(c.rng.random() < 0.75), map_threshold(c, x0, thr))
+                for hit, x0, thr, depth in cfar]
+
+    c.model.map_source = source
+    targets = [(2, 20), (20, 14), (33, 9), (45, 18), (62, 20)]
+    c.step([([c.scene(length, targets=targets)], 0x590)], mode=CA, n=16, p=8, g=2, kos=12,
+           m=1, length=length, scalars=offsets(), cmap=CMAP_MAP)
+    decisions = c.model.completed[0].decisions
+    assert {d[4] for d in decisions} == {0, 1}
+    return c
+
+
 CASES = {
     "smoke_ca": smoke_ca,
     "ca_family": ca_family,
@@ -1775,6 +1852,7 @@ CASES = {
     "midsweep_reprogram": midsweep_reprogram,
     "quad_instances": quad_instances,
     "full_scenario": full_scenario,
+    "backward_interferers": backward_interferers,
     "sink_merge": sink_merge,
     "apb_errors": apb_errors,
     "enable_midsweep": enable_midsweep,
@@ -1785,4 +1863,5 @@ CASES = {
     "commit_idle": commit_idle,
     "dropped_tail": dropped_tail,
     "cmap_modes": cmap_modes,
+    "cmap_idle_valid": cmap_idle_valid,
 }
