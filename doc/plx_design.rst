@@ -104,7 +104,7 @@ Ids come back from two places. The pass returns the id left over by a merge
 and the id of a close dropped at a full queue, at most one per cycle, and
 the pool takes it in the cycle in which it is freed. The report unit returns
 the id of every plot it takes from the queue, and the pool accepts it
-(``asc_id_ready``) while it will hold at most five ids after the cycle. The
+(``asc_id_ready``) in a cycle that it begins with at most five ids. The
 pool spills its top id to the RAM when it holds six or more and no
 allocation is made, and it reads the RAM back when it holds fewer than four,
 counting a read in flight. The RAM therefore sees at most one access per

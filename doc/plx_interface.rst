@@ -733,15 +733,34 @@ CNT_REJECTED in cycle 7.
 When the report path holds two plots and the close queue is full, the entry
 at the head of the queue is freed by the end of a record. With the
 ``m_axis_tlast`` beat accepted in cycle 0, the report path reads the head
-plot's storage in cycle 1, takes it in cycle 2 and frees its entry at the
-end of cycle 3. This holds when its previous take was at least 8 cycles
-before cycle 2, unless the pass reads or writes the plot storage in cycle 1
-or returns an id in cycle 2, which a flush that starts in cycle 3 or later
-never does. A close in cycle 3 therefore finds the queue full and is
-dropped, and a close in cycle 4 takes the freed entry. A flush that closes a
-plot in cycle 2 returns that plot's id in the same cycle, because the close
-is dropped. Such a flush holds the free until its last close, so each of its
-closes into the full queue is dropped.
+plot's storage in cycle 1 and takes it in cycle 2. This holds when its
+previous take was at least 8 cycles before cycle 2, unless the pass reads or
+writes the plot storage in cycle 1, which a flush never does. The entry is
+freed at the end of the first cycle from cycle 3 on that begins with at most
+five ids in the pool of the free-id FIFO, because only then does the pool
+take the plot's id back. Every close up to that cycle finds the queue full
+and is dropped, a close in the next cycle takes the freed entry, and later
+closes are dropped until the next free.
+
+The pool holds the ids that the pass allocates next. A plot start takes one
+id from it. A merge and a dropped close each put their id into it at the end
+of their own cycle, and the report path puts its id in at the end of the
+cycle of the free. A pool of fewer than four ids is refilled to four while
+free ids remain outside it, and in a cycle that begins with six or more ids
+in the pool and starts no plot, one id leaves the pool for the rest of the
+FIFO. A free id is one of the 2 PLOT_MAX ids that belongs to no open plot
+and no close queue entry.
+
+With at least four ids free, a plot start that finds at most five ids in the
+pool leaves four there until the next merge, drop or id return. A flush that
+starts with four ids in the pool and closes plots in both cycle 1 and cycle
+2 brings the pool to six ids, and every further drop keeps it there. All its
+closes are then dropped, and the entry is freed at the end of cycle L + 2,
+where L is the cycle of its last close. Any other flush that starts with
+four ids in the pool leaves the free at the end of cycle 3, so a close in
+cycle 3 is dropped and a close in cycle 4 takes the freed entry. A flush of
+four plots that closes in cycles 2 to 5 thus queues its third plot alone,
+with a lost count of 2.
 
 CNT_PLOT_FULL is placed with the following arrangement. PLOT_MAX plots are
 open, no sweep is in progress, no flush is due and the input FIFO is empty.
