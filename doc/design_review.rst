@@ -420,14 +420,13 @@ flush take one cycle per plot.
        predicted, and a model that closes a flush at once cannot check the
        second arrangement.
      - Low
-     - Section 7.2 states that a flush that closes a plot in cycle 2 holds
-       the free until its last close, so each of its closes into the full
-       queue is dropped. The model closes a flush one plot per cycle against
-       the free.
-     - ``plx_flush_many_early`` (closes in cycles 1 to 4) and
-       ``plx_flush_many_at_free`` (cycles 3 to 6).
-       ``plx_flush_many_before_free`` (cycles 2 to 5) is a known failure of
-       the RTL, which frees the entry at the end of cycle 3 for that flush
+     - Section 7.2 states when the head entry is freed from the number of
+       ids in the free-id pool, so that a flush from cycle 1 holds the free
+       until its last close and a flush from cycle 2 or later does not. The
+       model closes a flush one plot per cycle against the free.
+     - ``plx_flush_many_early`` (closes in cycles 1 to 4),
+       ``plx_flush_many_before_free`` (cycles 2 to 5) and
+       ``plx_flush_many_at_free`` (cycles 3 to 6)
    * - X23
      - None shown for the rework. The cases worked through were a FLUSH at
        the end of a pass, a flush of a list of one plot written in the

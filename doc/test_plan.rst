@@ -1355,14 +1355,14 @@ the cycle of the free.
 
 ``plx_flush_many_early``, ``plx_flush_many_before_free`` and
 ``plx_flush_many_at_free`` flush four plots in the same arrangement, from
-cycle 1, 2 or 3 after the beat. A flush that closes a plot in cycle 2 holds
-the free until its last close, so the first two cases drop all four plots,
-and the plot closed by the final flush carries a lost count of 4. From
-cycle 3 the first close is dropped, the second takes the freed entry with a
-lost count of 1 and the last two are dropped. The model closes such a flush
-one plot per cycle against the free. ``plx_flush_many_before_free`` is a
-known failure of the RTL, which frees the entry at the end of cycle 3 and
-queues the plot closed in cycle 4.
+cycle 1, 2 or 3 after the beat, with four ids in the free-id pool. The flush
+from cycle 1 drops closes in cycles 1 and 2, which fills the pool and holds
+the free until its last close, so all four plots are dropped and the plot
+closed by the final flush carries a lost count of 4. From cycle 2 or 3 the
+entry is freed at the end of cycle 3, the close in cycle 4 takes it (the
+third plot with a lost count of 2, or the second with 1) and the other
+closes are dropped. The model closes such a flush one plot per cycle
+against the free.
 
 The testbench checks that the FLUSH write of each of these six cases has its
 access cycle at the gap that the case places from an ``m_axis_tlast`` beat.

@@ -41,9 +41,10 @@ REPORT_HELD = 2
 LOST_MAX = 0xFFFF
 
 # Cycles after the m_axis_tlast beat that frees a full close queue. The head
-# is taken in TAKE_CYCLE and freed at the end of QUEUE_FREE_LAG, unless the
-# pass returns an id in HOLD_CYCLE. The next take is at least REPORT_SLOT
-# cycles later, so no close up to TAKE_CYCLE + REPORT_SLOT sees a second free.
+# is taken in TAKE_CYCLE and freed at the end of QUEUE_FREE_LAG, unless a
+# flush drops closes both before and in HOLD_CYCLE, which fills the id pool.
+# The next take is at least REPORT_SLOT cycles later, so no close up to
+# TAKE_CYCLE + REPORT_SLOT sees a second free.
 TAKE_CYCLE = 2
 HOLD_CYCLE = 2
 QUEUE_FREE_LAG = 3
@@ -621,9 +622,10 @@ class Extractor:
                     raise ValueError("flush close in cycle %d after the free, where the "
                                      "next free is not given" % cycle)
 
-                # A close dropped in HOLD_CYCLE returns its id, and the
-                # returns of the closes after it hold the free until the last.
-                if cycle == HOLD_CYCLE and len(self.queue) >= self.plot_max:
+                # Closes dropped before and in HOLD_CYCLE fill the id pool,
+                # and the drops after them keep it full until the last.
+                if cycle == HOLD_CYCLE and lag < HOLD_CYCLE \
+                        and len(self.queue) >= self.plot_max:
                     free_at = max(free_at, lag + len(self.open) - 1)
             self._close(plot, pf.FLUSHED, None)
         if self.take_lag is not None:

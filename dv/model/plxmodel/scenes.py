@@ -1394,7 +1394,11 @@ def plx_flush_many_at_free(seed=SEEDS["plx_flush_many_at_free"]):
 
 
 def plx_flush_many_before_free(seed=SEEDS["plx_flush_many_before_free"]):
-    """Four plots flushed from cycle 2 after the tlast beat, so all four are dropped."""
+    """Four plots flushed from cycle 2 after the tlast beat.
+
+    The head entry is still freed at the end of cycle 3, so the close in
+    cycle 4 takes it and the other three are dropped.
+    """
     return close_free("plx_flush_many_before_free", seed, -1, opened=4)
 
 

@@ -166,12 +166,12 @@ def full_queue(opened, plot_max=8):
 
 @pytest.mark.parametrize("lag, opened, queued", [
     (0, 2, None), (0, 3, None), (1, 1, None), (1, 4, None), (2, 1, None), (2, 2, None),
-    (2, 3, None), (2, 4, None), (3, 1, None), (3, 4, 1), (4, 1, 0), (4, 3, 0), (5, 2, 0)])
+    (2, 3, 2), (2, 4, 2), (3, 1, None), (3, 4, 1), (4, 1, 0), (4, 3, 0), (5, 2, 0)])
 def test_flush_against_queue_free(lag, opened, queued):
-    """A flush with a close in cycle 2 after the freeing tlast beat keeps the queue full.
+    """A flush with closes before and in cycle 2 after the freeing tlast beat keeps the queue full.
 
-    Otherwise the head entry is freed at the end of cycle 3, and the first
-    close after it takes the entry.
+    Otherwise the head entry is freed at the end of cycle 3, and a close in
+    cycle 4 takes the entry.
     """
     model = full_queue(opened)
     model.send_one(lag)

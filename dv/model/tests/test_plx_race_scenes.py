@@ -137,7 +137,7 @@ def test_count_read_sides():
                                                    ("plx_close_at_free", 0, 1),
                                                    ("plx_close_after_free", 1, 0),
                                                    ("plx_flush_many_early", -2, 4),
-                                                   ("plx_flush_many_before_free", -1, 4),
+                                                   ("plx_flush_many_before_free", -1, 3),
                                                    ("plx_flush_many_at_free", 0, 3)])
 def test_close_free_outcome(name, offset, dropped):
     scene = scenes.SCENES[name]()

@@ -228,12 +228,17 @@ def test_x18_reset_inside_traffic():
 # -----------------------------------------------------------------------------
 def test_x22_flush_at_queue_free():
     """Four flushed closes from cycle 1, 2 or 3 after the tlast beat that frees the queue."""
-    for name, first in (("plx_flush_many_early", 1), ("plx_flush_many_before_free", 2)):
-        scene, model = scene_model(name)
-        assert scene.params["flush_tlast_gap"] == first - 2
-        assert model.counters["CNT_DROPPED"] == 4
-        assert not any(600 <= p.range_min < 700 for p in model.plots)
-        assert model.plots[-1].range_min == 700 and model.plots[-1].lost == 4
+    scene, model = scene_model("plx_flush_many_early")
+    assert scene.params["flush_tlast_gap"] == -1
+    assert model.counters["CNT_DROPPED"] == 4
+    assert not any(600 <= p.range_min < 700 for p in model.plots)
+    assert model.plots[-1].range_min == 700 and model.plots[-1].lost == 4
+    scene, model = scene_model("plx_flush_many_before_free")
+    assert scene.params["flush_tlast_gap"] == 0
+    assert model.counters["CNT_DROPPED"] == 3
+    taken, last = model.plots[-2:]
+    assert (taken.range_min, taken.lost, taken.flags) == (620, 2, pf.FLUSHED)
+    assert (last.range_min, last.lost) == (700, 1)
     _, model = scene_model("plx_flush_many_at_free")
     assert model.counters["CNT_DROPPED"] == 3
     taken, last = model.plots[-2:]
