@@ -27,7 +27,7 @@ UNKNOWNS = {
     "ready": (1, 8),        # last beat to bank ready
     "start": (1, 4),        # bank ready to sweep start
     "prologue": (32, 32),   # sweep start to slot 0
-    "decision": (53, 53),   # slot start to its decision
+    "decision": (61, 61),   # slot start to its decision
     "release": (0, 1),      # bank freed 1 or 8 cycles after the last slot starts
     "slip": (0, 1),         # input phase at the start of a run of beats
     "access": (2, 3),       # APB access length
