@@ -230,8 +230,11 @@ failure.
 6.2 Results
 -----------
 
-The results of ``make stats-model`` are given in the table below, for the
-full row. Every point passes.
+The results are given in the table below, for the full row. Every point
+passes. ``make stats-model`` and ``make stats-rtl`` gave the same figures,
+the latter from the decision logs of the simulator runs, in which the
+testbench also matched all 208,896 decisions of every point with the
+model's.
 
 ==========================  ====  ==========  ==========
 Point                       Hits  Pfa         P(d < N)
