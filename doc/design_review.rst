@@ -10,9 +10,12 @@ The plan was reviewed against the requirements before the RTL was written,
 by working concrete cases through it at limits, under errors and across
 mode changes, and by recomputing its budgets. A second reading of the plan
 added cases 8 to 12, and a review of the finished RTL against the
-specification added case 13, which changed the commit rule. The table below gives each failing case, its severity,
-the fix, and the test or run that covers it. Test names are the top-level
-cases run by ``make test`` unless another target is named.
+specification added case 13, which changed the commit rule. Cases 14 to 17
+come from a reading of the released detector against the thesis and its
+interface, and from a review of the plan that mends them. The table below
+gives each failing case, its severity, the fix, and the test or run that
+covers it. Test names are the top-level cases run by ``make test`` unless
+another target is named.
 
 .. list-table::
    :header-rows: 1
@@ -128,6 +131,39 @@ cases run by ``make test`` unless another target is named.
        cycle in which the detector is idle, both banks are free and no group
        starts.
      - ``commit_idle``
+   * - 14
+     - Backward ACOSD and ACCAD at N = 36, p = 24 with six interferers at
+       35 dB in every window. Each backward test took its reference from
+       the k lowest levels, as the forward test does, so two interferers of
+       similar strength hid each other and d = n in nearly every window.
+       The thesis (Automatic censoring OS-CFAR in lognormal and Weibull
+       clutter, sections 4.2.2 and 4.3.3) takes the reference from the p
+       lowest samples.
+     - High
+     - Every backward test takes X(p_e), S1(p_e) and S2(p_e) as its
+       reference, and the backward tables are generated again. The
+       requirements' sentence on the test against the k lowest is the
+       forward test, and they name the thesis as the source of both.
+     - ``backward_interferers``, the interferer vectors of ``make
+       test-cen``, and ``make stats`` on every backward point
+   * - 15
+     - The p_e row of the walk arrives in its last beat, after the backward
+       tests of the first beats would need it, so the tests could not end
+       by the censoring unit's old latency at N = 48, p = 24.
+     - High
+     - The censoring unit runs its tests on a copy of the walk delayed by
+       one slot, with the p_e row held. D grows from 53 to 61 cycles in
+       every mode, and a sweep of 4,096 cells still ends within 33,000
+       cycles.
+     - ``make timing``, ``make formal`` (schedule and pipeline proofs) and
+       the latency assertions of the censoring unit
+   * - 16
+     - ``cmap_idle_valid``: ``map_valid`` held high outside the return
+       cycles, which the interface allows, stopped the run at a port
+       checker assertion.
+     - Low
+     - The port checker looks at the map return in return cycles only.
+     - ``cmap_idle_valid``
 
 Plot extractor
 ==============
