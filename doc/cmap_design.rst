@@ -245,14 +245,18 @@ allocates a buffer when one is free, and it is mapped at once when the
 valid bit is clear. A geometry change clears the map before the lookup, so
 the group finds no match and count 0. The count valid bit is read
 combinationally (``cnt_look_valid``), so a row of count 0 never waits for
-the count RAM. A slot from before a clear makes no bin pending, because
-every count is 0 after the clear.
+the count RAM. A match that a slot holds, or a slot of the bin that waits
+for a buffer, makes the bin pending, and that test comes before the count
+valid bit, which reads 0 until the update finishes. A slot from before a
+clear makes no bin pending, because every count is 0 after the clear.
 
 A visit that ends without an update, or is dropped, gives up its buffer
 (``release_now``), and the lookup in that cycle does not match it. When the
 new visit is in the same bin and finds no free buffer, it links the given-up
-buffer in the next cycle and takes its row from it. Otherwise the given-up
-buffer is free in the next cycle and its tag is dropped.
+buffer in the next cycle and takes its row from it. CLEAR or a geometry
+change in the cycle of the first cell drops every tag first, so the link
+never follows a clear. Otherwise the given-up buffer is free in the next
+cycle and its tag is dropped.
 
 An open visit that is not yet mapped takes its row's count in the first
 cycle in which its buffer is complete, has no read error and is not held by

@@ -249,30 +249,41 @@ group's returns are valid when it is mapped and the count that its visit
 took is at least LEARN, with LEARN as sampled at the group's first cell.
 Otherwise every return of the group is invalid.
 
-A row becomes complete in one of five ways:
+A row becomes complete in one of the five ways below. The first way is
+checked first, so the count-0 rule of the second applies only outside a
+pending bin.
 
-* at once, when the bin's count is 0, whatever the row buffers, the row
-  reads and the memory are doing,
+* for a pending row (Section 7.3), when the update of the previous visit of
+  the bin finishes and hands over its buffer, even while the count table
+  still reads 0 for the bin,
+* at once, when the bin is not pending and its count is 0, whatever the row
+  buffers, the row reads and the memory are doing,
 * when the prefetched row of the bin is complete as the visit starts,
 * when the last beat of its on-demand read arrives without an error,
-* for a pending row, when the update of the previous visit of the bin
-  finishes and hands over its buffer (Section 7.3),
 * when another row buffer holds the newest row of the bin or is reading it
   and the visit takes that buffer, at once or when that read ends without
   an error.
 
+The fifth way applies only to a buffer that no ended visit, update or row
+write holds. A buffer that an ended visit holds, even one whose on-demand
+read is still in flight, makes its bin pending, and the new visit waits for
+that visit's update and takes its row and count.
+
 A row shared in the fifth way is the visit's own from the cycle in which the
 visit takes the buffer, and so is the outcome of its read. After a shared
-read that ends with an error the row never becomes complete, the visit is
-updated as after a read error of its own (Section 6.1), and the error is
-counted once. A prefetch still in flight as the visit starts is shared in
-this way. So is the buffer of a visit that ends without an update or is
-dropped. A new visit does not take that buffer at its first cell, but when
-it is in the same bin and takes no other buffer there, it takes that buffer
-in the next cycle. When no row buffer is free as a group cuts a group of its
-own bin (Section 8) and the bin's count is not 0, the new visit thus has its
-first group unmapped and its later groups mapped once the row is complete.
-The cut visit writes nothing, so its buffer holds the bin's newest row.
+read that ends with an error the row never becomes complete, the read is
+not issued again, the visit is updated as after a read error of its own
+(Section 6.1), and the error is counted once. A prefetch still in flight as
+the visit starts is shared in this way. So is the buffer of a visit that
+ends without an update or is dropped. A new visit does not take that buffer
+at its first cell, but when it is in the same bin and takes no other buffer
+there, it takes that buffer in the next cycle. It never takes it when the
+map is cleared in the cycle of its first cell, by CLEAR or by its own
+geometry change (Section 5.2). When no row buffer is free as a group cuts a
+group of its own bin (Section 8), the geometry is unchanged and the bin's
+count is not 0, the new visit thus has its first group unmapped and its
+later groups mapped once the row is complete. The cut visit writes nothing,
+so its buffer holds the bin's newest row.
 
 A row read with an error never becomes complete, so no group of that visit
 is mapped. The decisions of a group are taken once, in the cycle after its
@@ -426,14 +437,20 @@ follows the new direction. The step is kept across CLEAR and geometry
 changes. The first accepted group after a geometry change does not change
 it, and the next change of bin is measured from that group's bin. A row of
 count 0 needs no read. A pending row is not fetched. A prefetch that ends
-with an error is issued again while its visit runs, and each such read
-counts in CNT_READ_ERR. A prefetched row is dropped when no visit is open.
+with an error before another visit has taken it is issued again while the
+visit that issued it runs, and each such read counts in CNT_READ_ERR. A
+prefetch that a later visit has taken is that visit's own read (Section
+5.4) and is not issued again. A prefetched row is dropped when no visit is
+open.
 Whether a prefetched row that the next visit does not take is still held
 for a later visit is free.
 
 When a visit starts in the prefetched bin and its row is complete, its
-groups are mapped from the first. Otherwise the row is read on demand, and
-the first group after a jump or a reversal is not mapped. The on-demand
+groups are mapped from the first. A visit that starts while that prefetch
+is in flight, or in a bin whose row another buffer holds or is reading,
+shares that row, and a visit in a pending bin waits for the update (Section
+5.4). Otherwise the row is read on demand, and the first group after a jump
+or a reversal is not mapped. The on-demand
 read is requested when the visit starts. It is issued once no other row
 read is in progress and a row buffer is free, which can be after the visit
 has ended, and the visit's update then waits for it. Waiting reads are
@@ -716,6 +733,9 @@ ENABLE cleared and set while a group is open       No effect. ENABLE is only loo
 ENABLE cleared and set with no group open          The visit ends at the clearing write. The
                                                    next group in the same bin starts a new
                                                    visit and finds its row pending.
+ENABLE cleared and CLEAR set by one write with no  The visit is dropped by the CLEAR. It has
+group open                                         no update and no row write, and CNT_VISITS
+                                                   and the counts do not change.
 CLEAR and a group's first cell                     The group sees the counts before the clear.
                                                    Its visit is dropped in the cycle after the
                                                    group's last beat.
