@@ -318,6 +318,10 @@ def check_expected(check, tag, groups, files):
             g = groups.get(int(words[1]))
             if g is None or not g.mapped:
                 check.fail(tag + "group %s must be mapped" % words[1])
+        elif words[0] == "UNMAPPED":
+            g = groups.get(int(words[1]))
+            if g is None or g.mapped:
+                check.fail(tag + "group %s must not be mapped" % words[1])
         elif words[0] == "ACCUMULATED":
             g = groups.get(int(words[1]))
             if g is None or not g.accumulated:

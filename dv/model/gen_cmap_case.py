@@ -149,6 +149,17 @@ class MapCase:
         """Group seq must be accumulated, by the timing of the case."""
         self.expected.append("ACCUMULATED %d" % seq)
 
+    def expect_mapped(self, seq, mapped=True):
+        """Group seq must be mapped, or never, by the timing of the case."""
+        self.expected.append("%s %d" % ("MAPPED" if mapped else "UNMAPPED", seq))
+
+    def toggle(self):
+        """ENABLE cleared and set after the last group, which ends its visit."""
+        label = self.after(self.seq - 1)
+        self.map_write(cregs.CTRL, 0, label)
+        self.map_write(cregs.CTRL, cregs.CTRL_ENABLE, label)
+        return label
+
     def save(self, folder):
         self.case.write(folder)
         self.items.save(os.path.join(folder, "cmap.txt"))
@@ -498,6 +509,155 @@ def cmap_zero_clear(seed):
     return c
 
 
+def cmap_pending_reversal(seed):
+    # Every read and write takes 3,000 cycles. The visit in bin 5 reads its
+    # row on demand and ends after one group, bin 6 follows, and the antenna
+    # turns back into bin 5 while the read is still in flight. That visit
+    # must wait for the update of the first and take its row and count 2.
+    # The same runs again in bin 12 with an error on the read, after which
+    # the visit takes count 1 and is mapped. Bins 0 and 8 have count 0, so
+    # no other read delays that of the first visit.
+    c = MapCase("cmap_pending_reversal", seed, rs=2, ab=4, k=1, learn=2,
+                memory=(3000, 3000, 100))
+    c.scene.land((0, 16), (8, 40), 28)
+    c.items.read_error(12, 0)
+    for b in (5, 6, 12, 13):
+        c.group(b, 0)
+    c.toggle()
+    c.case.model.gap(20000)
+    for b in (0, 5, 6):
+        c.group(b, 1)
+    for scan in range(2, 10):
+        c.group(5, scan)
+    c.expect_mapped(c.seq - 1)
+    c.toggle()
+    c.case.model.gap(20000)
+    c.map_write(cregs.UPDATE, cregs.update(1, 1), c.sync())
+    for b in (8, 12, 13):
+        c.group(b, 10)
+    for scan in range(11, 19):
+        c.group(12, scan)
+    c.expect_mapped(c.seq - 1)
+    c.toggle()
+    c.case.model.gap(20000)
+    c.rotate(1, 16, first_scan=19)
+    return c
+
+
+def cmap_staring_zero(seed):
+    # A staring antenna from reset: the 256th group in bin 3 starts a visit
+    # in a row that is pending while the count table still reads 0, so its
+    # first group is unmapped and the later ones take count 1.
+    c = MapCase("cmap_staring_zero", seed, k=3, learn=1)
+    c.scene.land((0, 16), (8, 40), 28)
+    for group in range(262):
+        c.group(3, group // 50)
+    c.expect_mapped(c.seq - 1)
+    c.rotate(1, 16, first_scan=6)
+    return c
+
+
+def cmap_toggle_long(seed):
+    # ENABLE cleared and set within bin 6 at 1,024 map cells. Every burst
+    # takes 20,000 cycles, so the update of the visit that the toggle ends
+    # waits behind two rows, and the next visit in bin 6 finds the count
+    # table at 0 with its row pending.
+    c = MapCase("cmap_toggle_long", seed, rs=2, ab=4, k=1, learn=1, length=4096,
+                memory=(20000, 20000, 100))
+    c.scene.land((0, 16), (100, 900), 28)
+    for b in (4, 5, 6):
+        c.group(b, 0)
+    c.toggle()
+    for scan in range(1, 4):
+        c.group(6, scan)
+    c.expect_mapped(c.seq - 1)
+    c.group(7, 1)
+    c.toggle()
+    c.case.model.gap(200000)
+    return c
+
+
+def cmap_clear_disable(seed):
+    # One CTRL write clears ENABLE and sets CLEAR while a visit of count 0
+    # with one group is open and no group is open. The visit is dropped, so
+    # its row is not written and bin 4 still has count 0 afterwards.
+    c = land_scene(MapCase("cmap_clear_disable", seed, learn=1))
+    c.rotate(2, 16)
+    c.map_write(cregs.CTRL, cregs.CTRL_ENABLE | cregs.CTRL_CLEAR, c.after(c.seq - 1))
+    c.group(4, 2)
+    c.map_write(cregs.CTRL, cregs.CTRL_CLEAR, c.after(c.seq - 1))
+    c.map_write(cregs.CTRL, cregs.CTRL_ENABLE, c.sync())
+    for b in (4, 4, 5, 4):
+        c.group(b, 3)
+    c.rotate(2, 16, first_scan=4)
+    return c
+
+
+def cmap_prefetch_error(seed):
+    # The prefetch of bin 9 is still in flight when the visit in bin 9 opens
+    # and takes it, and it ends with an error. It is not issued again: the
+    # visit is never mapped and its update writes count 1.
+    c = MapCase("cmap_prefetch_error", seed, rs=2, ab=4, k=1, learn=1,
+                memory=(1500, 1500, 100))
+    c.scene.land((0, 16), (8, 40), 28)
+    c.items.read_error(9, 0)
+    c.group(9, 0)
+    c.toggle()
+    c.case.model.gap(10000)
+    for b in (7, 8, 9):
+        c.group(b, 1)
+    first = c.seq - 1
+    for scan in range(2, 5):
+        c.group(9, scan)
+    for seq in range(first, c.seq):
+        c.expect_mapped(seq, False)
+    c.group(10, 4)
+    c.toggle()
+    c.case.model.gap(10000)
+    for scan in range(5, 9):
+        c.group(9, scan)
+    c.expect_mapped(c.seq - 1)
+    return c
+
+
+def cmap_zero_geom(seed):
+    # Every read and write takes 20,000 cycles. After a change of L, the
+    # visit in bin 4 takes count 0 and ends without a buffer, because the
+    # rows of bins 1 and 2 hold one for their writes and bin 3 for its
+    # update. The next group brings a change of RS, and the visit in bin 4
+    # is still updated with its own n of 18, so the padding of its last word
+    # is written as 0 although its buffer held a longer row of bin 1. A
+    # second run ends the visit in bin 4 the same way before a CLEAR.
+    c = MapCase("cmap_zero_geom", seed, rs=2, ab=6, k=1, learn=1, length=96,
+                memory=(20000, 20000, 100))
+    c.scene.land((0, 64), (0, 96), 28)
+    for b in (1, 2):
+        c.group(b, 0)
+    c.toggle()
+    c.detector(1, length=72)
+    c.sync()
+    c.scene.length = 72
+    for b in (3, 4):
+        c.group(b, 0)
+    label = c.toggle()
+    c.map_write(cregs.GEOM, cregs.geom(1, 6), label)
+    c.group(5, 1)
+    c.toggle()
+    c.case.model.gap(120000)
+    for b in (1, 2):
+        c.group(b, 2)
+    c.toggle()
+    c.map_write(cregs.GEOM, cregs.geom(2, 6), c.sync())
+    for b in (3, 4):
+        c.group(b, 2)
+    label = c.toggle()
+    c.map_write(cregs.CTRL, cregs.CTRL_ENABLE | cregs.CTRL_CLEAR, label)
+    c.case.model.gap(120000)
+    for b in (1, 2, 3, 4, 5):
+        c.group(b, 3)
+    return c
+
+
 class Pair:
     def __init__(self, name, lanes):
         self.name = name
@@ -542,6 +702,12 @@ CASES = {
     "cmap_read_error_slow": (cmap_read_error_slow, 128),
     "cmap_zero_after_read": (cmap_zero_after_read, 129),
     "cmap_zero_clear": (cmap_zero_clear, 130),
+    "cmap_pending_reversal": (cmap_pending_reversal, 131),
+    "cmap_staring_zero": (cmap_staring_zero, 132),
+    "cmap_toggle_long": (cmap_toggle_long, 133),
+    "cmap_clear_disable": (cmap_clear_disable, 134),
+    "cmap_prefetch_error": (cmap_prefetch_error, 135),
+    "cmap_zero_geom": (cmap_zero_geom, 136),
 }
 
 

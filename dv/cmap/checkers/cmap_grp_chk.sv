@@ -109,6 +109,7 @@ module cmap_grp_chk (
   bit          visit_first_mapped;
   bit          visit_later_mapped;
   bit          visit_read_during;
+  bit          visit_acc;
   int          writes_open = 0;
   bit          reset_seen  = 0;
 
@@ -155,6 +156,13 @@ module cmap_grp_chk (
     return reads[row].issued >= visit_start || (visit_read_seen && visit_read_row == row);
   endfunction
 
+  // A visit that ends with a group accumulated makes its row pending, so
+  // the bin counts as not 0 from then on, although its update has not
+  // started and the count table still reads 0.
+  function automatic void end_visit();
+    if (visit_acc && visit_bin >= 0) zero[visit_bin] = 0;
+  endfunction
+
   always @(posedge clk or negedge rst_n) begin
     logic [20:0] row;
     logic [47:0] geom_now;
@@ -186,6 +194,7 @@ module cmap_grp_chk (
       visit_groups     = 0;
       visit_start      = -1;
       visit_ended      = 1;
+      visit_acc        = 0;
       visit_read_seen  = 0;
       first_seen       = 0;
       writes_open      = 0;
@@ -214,6 +223,7 @@ module cmap_grp_chk (
           geom_last  = geom_now;
           new_visit  = visit_ended || bin != visit_bin || visit_groups >= VISIT_MAX ||
               first_cells > CELLS_MAX;
+          if (new_visit && !visit_ended) end_visit();
           if (new_visit) begin
             visit_bin          = bin;
             visit_groups       = 0;
@@ -224,6 +234,7 @@ module cmap_grp_chk (
             visit_first_mapped = 0;
             visit_later_mapped = 0;
             visit_read_during  = 0;
+            visit_acc          = 0;
           end
           visit_groups++;
           first_new_visit = new_visit;
@@ -246,6 +257,7 @@ module cmap_grp_chk (
           end
           if (first_new_visit) visit_first_mapped = grp_mapped;
           else if (grp_mapped) visit_later_mapped = 1;
+          if (grp_accumulated) visit_acc = 1;
         end
       end
 
@@ -260,6 +272,7 @@ module cmap_grp_chk (
               visit_ended = 1;
             end
             if (!pwdata[0]) begin
+              if (!visit_ended) end_visit();
               last_disable = cycle;
               visit_ended  = 1;
             end

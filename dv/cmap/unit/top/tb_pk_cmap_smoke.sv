@@ -444,6 +444,15 @@ module tb;
     end
   endfunction
 
+  function automatic void expect_invalid(input int first, input int last, input string what);
+    for (int g = first; g <= last; g++) begin
+      if (!group_valid.exists(g) || group_valid[g]) begin
+        $display("TB FAIL test=%s %s group %0d valid", test, what, g);
+        errors++;
+      end
+    end
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Directed scenes
   // ---------------------------------------------------------------------------
@@ -523,6 +532,50 @@ module tb;
     expect_valid(second, second, "cut successor");
     expect_valid(third, third, "second cut successor");
     repeat (5000) @(posedge clk);
+  endtask
+
+  // As cut_same_bin at M = 4, but the group that cuts the group in bin 6
+  // comes at M = 1, as after a reset of the detector alone. The map is
+  // cleared before the new group's lookup, so no group of the new visit may
+  // take the cut visit's row, and every one of them is invalid. The next
+  // visit in bin 6 reads the row that the new visit wrote, and its second
+  // group is valid.
+  task automatic cut_geom();
+    int first;
+    int later;
+
+    rs = 1;
+    ab = 4;
+    configure(1);
+    sweeps = 5'd4;
+    group(2, 16);
+    group(4, 16);
+    group(6, 16);
+    group(8, 16);
+    group(6, 16);
+    group(6, 16);
+    expect_valid(seq - 1, seq - 1, "M = 4");
+
+    write_hold[8] = 4000;
+    read_hold[6]  = 20;
+    read_hold[4]  = 3000;
+    group(8, 16);
+    gap = 200;
+    group(6, 16, 1'b0, 5);
+    gap = GAP;
+    sweeps = 5'd1;
+    first = seq;
+    group(6, 16);
+    group(6, 16);
+    group(6, 16);
+    group(7, 16);
+    repeat (6000) @(posedge clk);
+    group(6, 16);
+    later = seq;
+    group(6, 16);
+    repeat (PK_CMAP_LAT + 2) @(posedge clk);
+    expect_invalid(first, first + 2, "after the cut at M = 1");
+    expect_valid(later, later, "M = 1");
   endtask
 
   // ---------------------------------------------------------------------------
@@ -620,6 +673,8 @@ module tb;
       stress(stress_groups, resets != 0);
     end else if (test == "cut_same_bin") begin
       cut_same_bin();
+    end else if (test == "cut_geom") begin
+      cut_geom();
     end else begin
       $display("TB FAIL test=%s unknown test", test);
       $fatal(1, "unknown test");

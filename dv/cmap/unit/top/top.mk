@@ -33,6 +33,7 @@ test-cmap-top-verilator: $(CMAP_TOP_BUILD)/obj/Vtb
 	@set -e; \
 	dv/tb/run_case.sh $(CMAP_TOP_BUILD)/smoke.log $< +test=smoke; \
 	dv/tb/run_case.sh $(CMAP_TOP_BUILD)/cut_same_bin.log $< +test=cut_same_bin; \
+	dv/tb/run_case.sh $(CMAP_TOP_BUILD)/cut_geom.log $< +test=cut_geom; \
 	for seed in $(CMAP_TOP_SEEDS); do \
 	    dv/tb/run_case.sh $(CMAP_TOP_BUILD)/slow_$$seed.log $< +test=stress \
 	        +verilator+seed+$$seed $(CMAP_TOP_SLOW); \
@@ -47,5 +48,7 @@ test-cmap-top-sim:
 	    $(call sim_run,-f $(CMAP_TOP_F),tb,1,+test=smoke); \
 	dv/tb/run_case.sh $(CMAP_TOP_BUILD)/sim_cut_same_bin.log \
 	    $(call sim_run,-f $(CMAP_TOP_F),tb,1,+test=cut_same_bin); \
+	dv/tb/run_case.sh $(CMAP_TOP_BUILD)/sim_cut_geom.log \
+	    $(call sim_run,-f $(CMAP_TOP_F),tb,1,+test=cut_geom); \
 	dv/tb/run_case.sh $(CMAP_TOP_BUILD)/sim_slow.log \
 	    $(call sim_run,-f $(CMAP_TOP_F),tb,1,+test=stress $(CMAP_TOP_SLOW))
