@@ -523,10 +523,12 @@ The plan of the clutter map was reviewed against the requirements before any
 of its RTL was written, by working concrete cases through it. The tap to
 return budget, the update rate against the shortest visit, the sum widths,
 the row stride and the sizes of the on-chip RAMs were recomputed and hold.
+Rows C10 and C11 come from a reading of the finished block against its
+interface, and rows C12 to C16 from a review of the plan that mends them.
 The table below gives each failing case, its severity, the fix and the case
 that covers it. The cases run in the chained testbench of the detector and
-the clutter map against the clutter map model, and are listed in the
-Papakura-CFAR Test Plan.
+the clutter map against the clutter map model, or in the clutter map's own
+testbench where named, and are listed in the Papakura-CFAR Test Plan.
 
 .. list-table::
    :header-rows: 1
@@ -621,3 +623,67 @@ Papakura-CFAR Test Plan.
      - A group with more than 1,024 map cells is neither mapped nor
        accumulated, and is counted.
      - ``cmap_oversize``, an oversize group between legal ones
+   * - C10
+     - A visit in a bin of count 0 ended behind a visit whose on-demand read
+       the memory held for 1,400 cycles. Its row was marked complete only by
+       the single row engine after the other read, so its update started
+       about 500 cycles late and its accumulator stayed held. At CLEAR the
+       same visit, still without a buffer, was dropped.
+     - High
+     - A row known to have count 0 never enters the row engine and is
+       complete when its visit ends. Count-0 visits are kept at CLEAR and
+       at a geometry change, and their padding is zeroed with their own n.
+     - ``cmap_zero_behind_read``, ``cmap_zero_after_read``,
+       ``cmap_zero_clear``, ``cmap_clear_zero_queue``,
+       ``cmap_clear_zero_behind_read``, ``cmap_clear_cut_zero``,
+       ``cmap_clear_stale_prefetch`` and ``cmap_zero_geom``
+   * - C11
+     - A group cut by a ``tap_first`` beat of its own bin, with no buffer
+       free at the cut. The new visit linked the cut visit's buffer in the
+       next cycle, while that buffer's tag was dropped in the same cycle, so
+       a group was mapped from a buffer that held no row.
+     - High
+     - A buffer taken by the open visit is held from that cycle, at its
+       first cell or later, and keeps its tag. The interface states the
+       shared rows.
+     - ``cmap_cut_shared_row``, ``cmap_cut_shared_late`` and the
+       ``cut_same_bin`` scene of the clutter map's own testbench
+   * - C12
+     - A visit reverses into bin b while the on-demand read of the visit
+       that ended there is in flight. Sharing that buffer would map the
+       visit from the old row and lose the first visit's scan.
+     - High
+     - Sharing applies only to a buffer that no ended visit, update or row
+       write holds. Such a bin is pending, and the visit waits for the
+       update. The RTL already did so and the interface now says it.
+     - ``cmap_pending_reversal``, with and without a read error
+   * - C13
+     - A staring antenna from reset starts its 256th group in a pending row
+       while the count table still reads 0, so a count-0 rule checked first
+       would drop 255 groups of history.
+     - High
+     - The pending rule is checked before the count-0 rule. The RTL already
+       did so, and the interface and the group checker now follow it.
+     - ``cmap_staring_zero`` and ``cmap_toggle_long``
+   * - C14
+     - A group cuts one of its own bin and changes the geometry in the same
+       beat, so the new visit could take a row of the old geometry.
+     - High
+     - A CLEAR or geometry change in the cycle of the first cell beats the
+       link, so the visit takes count 0. The RTL already did so.
+     - The ``cut_geom`` scene of the clutter map's own testbench
+   * - C15
+     - One CTRL write clears ENABLE and sets CLEAR while a count-0 visit is
+       open, which the interface left undecided.
+     - Medium
+     - The clear is taken first and the visit is dropped, as Section 11 of
+       the interface now states.
+     - ``cmap_clear_disable``
+   * - C16
+     - A visit takes a prefetch still in flight, which then ends with an
+       error. Section 7.2 retried a failed prefetch, while Section 5.4 made
+       the error the visit's own.
+     - Medium
+     - A read that a visit has taken is not issued again, and the visit is
+       updated as after a read error. Sections 5.4 and 7.2 say so.
+     - ``cmap_prefetch_error``
