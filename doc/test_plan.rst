@@ -1746,6 +1746,23 @@ cmap_cut_shared_late         As cmap_cut_shared_row with the cut after the 63rd 
 cmap_clear_read_wait         A visit in bin 3 ended while its read is held 3,000 cycles, then CLEAR.
                              The visit is dropped.
 cmap_geom_read_wait          As cmap_clear_read_wait with RS changed in place of CLEAR
+cmap_pending_reversal        Reads and writes of 3,000 cycles. A visit in bin 5 ends after one group
+                             with its read in flight and the antenna turns back into bin 5. The new
+                             visit waits for the first update and takes count 2. Again in bin 12
+                             with an error on the read, after which the visit takes count 1.
+cmap_staring_zero            262 groups into bin 3 from reset at LEARN 1. The 256th group starts a
+                             visit in a pending row while the count table reads 0, and the later
+                             groups of that visit take count 1.
+cmap_toggle_long             ENABLE cleared and set within bin 6 at 1,024 map cells with bursts of
+                             20,000 cycles, so the next visit in bin 6 finds its row pending.
+cmap_clear_disable           One CTRL write clears ENABLE and sets CLEAR while a count-0 visit is
+                             open. The visit is dropped and bin 4 keeps count 0.
+cmap_prefetch_error          The visit in bin 9 takes the prefetch of bin 9 in flight, which ends
+                             with an error. It is not read again, the visit is never mapped and its
+                             update writes count 1.
+cmap_zero_geom               Bursts of 20,000 cycles. A count-0 visit in bin 4 ends without a
+                             buffer before a change of RS, and again before a CLEAR. It is updated
+                             with its own n, and the padding of its last word is written as 0.
 ===========================  ============================================================================
 
 ``cmap_two_instances`` resets the first instance in the cycle after the AW
@@ -1763,7 +1780,10 @@ test-cmap-top``) carries the directed scene ``cut_same_bin``. A group in
 bin 6 is cut by a group in the same bin while a slow row write of bin 8 and
 a slow prefetch of bin 4 hold the other buffers, and the successor's second
 group is cut in turn about 50 cycles after its first cell. The second group
-of each successor must be valid, and the bound checkers must not fire.
+of each successor must be valid, and the bound checkers must not fire. The
+scene ``cut_geom`` cuts a group at M = 4 by one at M = 1 in the same bin with
+no buffer free, and every return of the new visit must be invalid, because
+the geometry change clears the map before the lookup.
 
 10.5 Cover points
 -----------------
