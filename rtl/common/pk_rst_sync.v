@@ -1,5 +1,5 @@
 // =============================================================================
-// pk_rst_sync.v : asynchronous assert, synchronous release reset
+// pk_rst_sync.v : synchronous assert and release reset
 // =============================================================================
 
 module pk_rst_sync #(
@@ -10,18 +10,17 @@ module pk_rst_sync #(
     output wire rst_n_out
 );
 
-  // The last stage drives the asynchronous resets of the block, which is
-  // the purpose of this synchronizer.
+  // rst_n is sampled on every edge with no asynchronous clear, so the block's
+  // reset net, and every output behind it, changes only just after an edge.
+  // The stages start unknown and need STAGES edges with rst_n low. The last
+  // stage drives the asynchronous resets of the block, which is the purpose
+  // of this synchronizer.
   /* verilator lint_off SYNCASYNCNET */
   reg [STAGES-1:0] rst_sync_q;
   /* verilator lint_on SYNCASYNCNET */
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rst_sync_q <= {STAGES{1'b0}};
-    end else begin
-      rst_sync_q <= {rst_sync_q[STAGES-2:0], 1'b1};
-    end
+  always @(posedge clk) begin
+    rst_sync_q <= {rst_sync_q[STAGES-2:0], rst_n};
   end
 
   assign rst_n_out = rst_sync_q[STAGES-1];
