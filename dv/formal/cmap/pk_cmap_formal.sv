@@ -45,13 +45,17 @@ module pk_cmap_formal #(
   localparam int LAT = 6;
 
   // ---------------------------------------------------------------------------
-  // Reset in the first cycle only
+  // Reset in the first RESET_CYCLES cycles only
   // ---------------------------------------------------------------------------
-  logic init_q = 1'b1;
+  localparam int RESET_CYCLES = 2;
 
-  always_ff @(posedge clk) init_q <= 1'b0;
+  logic [1:0] init_count_q = 2'd0;
 
-  always_comb assume (rst_n == !init_q);
+  always_ff @(posedge clk) begin
+    if (init_count_q != 2'd3) init_count_q <= init_count_q + 2'd1;
+  end
+
+  always_comb assume (rst_n == (32'(init_count_q) >= RESET_CYCLES));
 
   // ---------------------------------------------------------------------------
   // Block under proof
@@ -259,7 +263,15 @@ module pk_cmap_formal #(
     if (m_axi_bvalid) assume (b_owed_q != '0);
   end
 
-  wire live = rst_n && u_cmap.rst_sync_n;
+  // The synchronizer's stages start free, so the checks wait until the
+  // block's own reset has been seen and has ended.
+  logic reset_seen_q = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (!u_cmap.rst_sync_n) reset_seen_q <= 1'b1;
+  end
+
+  wire live = rst_n && u_cmap.rst_sync_n && reset_seen_q;
 
   // ===========================================================================
   // Read after write
