@@ -429,7 +429,9 @@ Bit  Source
 
 The ports of ``pk_cmap`` are those of the Papakura Clutter Map Interface
 Specification, Section 2. ``rst_n`` drives ``pk_rst_sync``, and every unit
-takes ``clk`` and the synchronized reset. The row buffers, the accumulators
+takes ``clk`` and the synchronized reset. ``pk_rst_sync`` samples ``rst_n``
+on every edge with no asynchronous clear, so the reset asserts and releases
+just after an edge and no output changes between edges. The row buffers, the accumulators
 and their port multiplexers sit in the top. The update owns the accumulator
 of the slot it works on (``own_upd_acc``) and the cell path owns the other.
 

@@ -490,15 +490,16 @@ Outstanding read bursts (AR handshake to last R)      At most 4
 Outstanding write bursts (AW handshake to B)          At most 4
 Valid held until handshake                            Every channel, payload stable
 Valid independent of ready                            Every channel
-``m_axi_rready``, ``m_axi_bready``                    High from the third cycle after
-                                                      ``rst_n`` rises
+``m_axi_rready``, ``m_axi_bready``                    High from cycle r + 2, with
+                                                      ``rst_n`` rising in cycle r
+                                                      (Section 12)
 AxCACHE, AxPROT                                       AXI_ATTR as sampled at the first
                                                       cell of the latest accepted group
                                                       whose ``tap_first`` beat came at
                                                       least 4 cycles before the row's
                                                       first AR or AW valid, the same
                                                       for every burst of the row
-Valids during reset and the two cycles after          Low
+Valids in reset and in cycle r + 2                    Low
 ====================================================  ====================================
 
 Because a burst's data follows its address, a memory port that takes no
@@ -519,8 +520,9 @@ each way.
 10.1 Access
 -----------
 
-The APB4 port has no wait states. ``pready`` is low while ``rst_n`` is low
-and for the two cycles after it rises, and high from then on. ``pslverr`` is
+The APB4 port has no wait states. If ``rst_n`` rises in cycle r, ``pready``
+is high from cycle r + 2 (Section 12), and it is low while the block is in
+reset. ``pslverr`` is
 raised, the access has no effect and a read returns 0 for an unmapped
 address, an address with ``paddr[1:0]`` other than 0, a write to a read-only
 register, a write with ``pstrb`` other than 4'hF and a write that fails its
@@ -719,25 +721,46 @@ IRQ_STATUS clear and a new event on that bit       The bit stays set
 12 Reset
 ========
 
+``rst_n`` is sampled on every rising edge of ``clk`` by a two-stage reset
+synchronizer, and the block is in reset in cycle c + 2 exactly when
+``rst_n`` is low in cycle c. Here ``rst_n`` falls in cycle f when the edge
+that ends cycle f is the first to sample it low, and rises in cycle r when
+the edge that ends cycle r is the first to sample it high. A change close
+to an edge is resolved by the synchronizer into one of the two cycles
+beside that edge. The block therefore enters and leaves reset only just
+after a rising edge, and no output changes when ``rst_n`` falls or rises.
+
+If ``rst_n`` falls in cycle f, the block runs normally through cycle f + 1.
+Every tap beat and APB access sampled at the edges that end cycles f and
+f + 1 is taken as usual, every return in those cycles is given as usual,
+and the block is in reset from cycle f + 2. ``rst_n`` must therefore stay low for at least two rising
+edges of a running clock, and a block whose clock is stopped does not
+enter reset.
+
 Reset clears every control state, the count table (Section 10.4), the
 prefetch step, the counters and the interrupt state, and loads the reset
 values of Section 10. Buffer and accumulator contents are not
-cleared, and none is read before it is written or cleared. While ``rst_n``
-is low, ``map_valid``, ``pready``, ``irq``, every AXI valid,
-``m_axi_rready`` and ``m_axi_bready`` are low. The block leaves reset two
-cycles after ``rst_n`` rises: ``pready`` rises then and an APB access in
-the first cycle after reset waits for it. Tap beats during reset and in
-those two cycles are ignored, and their returns are invalid. The first group
-accepted is one whose ``tap_first`` beat comes after that, so a group that
-was open when reset began is never completed.
+cleared, and none is read before it is written or cleared. While the block
+is in reset, ``map_valid``, ``pready``, ``irq``, every AXI valid,
+``m_axi_rready`` and ``m_axi_bready`` are low. If ``rst_n`` rises in cycle
+r, the block leaves reset in cycle r + 2. ``pready``, ``m_axi_rready`` and
+``m_axi_bready`` are high from cycle r + 2, an APB access is accepted from
+that cycle, and no AXI valid rises before cycle r + 3. Tap beats in cycles
+f + 2 to r + 1 are ignored, and their returns are invalid. The first group
+accepted is one whose ``tap_first`` beat comes in cycle r + 2 or later, so a
+group that was open when reset began is never completed. The returns of
+that group in cycles f + 2 and later are invalid.
 
 ``rst_n`` is the ARESETn of the AXI4 port, and the protocol defines no reset
 of one side of a link. The memory port that faces ``pk_cmap`` must therefore
-be reset with it. A reset of ``pk_cmap`` alone abandons every transfer in
-flight. A write burst cut by reset leaves its row partly written, and the
-memory port's reset discards the rest of the burst and every response still
-owed, so that no old response answers a new request. Because reset has set
-every count to 0, no partly written row is ever read.
+be reset with it, from the same ``rst_n``. Note that the master's valids can
+stay high in cycles f and f + 1, after ARESETn has fallen. The memory port,
+which is in reset from that fall, must ignore them, so no AXI transfer
+completes in those cycles. A reset of ``pk_cmap`` alone abandons
+every transfer in flight. A write burst cut by reset leaves its row partly
+written, and the memory port's reset discards the rest of the burst and
+every response still owed, so that no old response answers a new request.
+Because reset has set every count to 0, no partly written row is ever read.
 
 A reset of ``pk_cmap`` alone leaves ``pk_cfar`` running, which uses its CFAR
 threshold while the return is invalid. A reset of ``pk_cfar`` alone stops

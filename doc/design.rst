@@ -10,7 +10,8 @@ Papakura-CFAR Design Description
 ===========
 
 The block has one clock (``clk``) and one asynchronous active-low reset, which
-``pk_rst_sync`` releases synchronously. Two halves share a ping-pong pair of
+``pk_rst_sync`` samples on every edge with no asynchronous clear, so the
+block enters and leaves reset only just after an edge. Two halves share a ping-pong pair of
 sweep buffer banks. The ingest half (``pk_ing``) integrates group g+1 into one
 bank while the detector half reads group g from the other. Once a detector
 sweep starts, every detector stage advances every cycle and no unit applies

@@ -98,7 +98,7 @@ Sample     0            [17:0] I and [41:24] Q, both two's complement.
 =========  ===========  ====================================================
 
 ``s_axis_tready`` is high in every other cycle after reset, on a fixed phase,
-and low during reset. A source at 40 MS/s that holds ``s_axis_tvalid`` for at
+and low while the block is in reset (Section 9). A source at 40 MS/s that holds ``s_axis_tvalid`` for at
 most one extra cycle therefore loses nothing.
 
 3.2 Trigger and time base
@@ -391,9 +391,9 @@ Bit  Name       Set when
 7.1 Access
 ----------
 
-The APB4 port has no wait states. ``pready`` is low while ``rst_n`` is low
-and for the two cycles after it rises, while the reset synchronizer releases
-the block, and high from then on. ``pslverr`` is raised, and the access has no effect, for an
+The APB4 port has no wait states. If ``rst_n`` rises in cycle r, ``pready``
+is high from cycle r + 3 (Section 9), and it is low while the block is in
+reset and in cycle r + 2. ``pslverr`` is raised, and the access has no effect, for an
 unmapped address, a write to a read-only register, a write with ``pstrb``
 other than 4'hF, a configuration write that fails its range check, and a
 write to a shadow register while a commit is pending. A write takes effect
@@ -583,11 +583,29 @@ Summary and a later sweep's detection waiting    The summary is sent first
 9 Reset
 =======
 
+``rst_n`` is sampled on every rising edge of ``clk`` by a two-stage reset
+synchronizer, and the block is in reset in cycle c + 2 exactly when
+``rst_n`` is low in cycle c. Here ``rst_n`` falls in cycle f when the edge
+that ends cycle f is the first to sample it low, and rises in cycle r when
+the edge that ends cycle r is the first to sample it high. A change close
+to an edge is resolved by the synchronizer into one of the two cycles
+beside that edge. The block therefore enters and leaves reset only just
+after a rising edge, and no output changes when ``rst_n`` falls or rises.
+
+If ``rst_n`` falls in cycle f, the block runs normally through cycle f + 1.
+Every transfer, APB access and trigger sampled at the edges that end cycles
+f and f + 1 is taken as usual, and the block is in reset from cycle f + 2.
+``rst_n`` must therefore stay low for at least two rising edges of a
+running clock, and a block whose clock is stopped does not enter reset.
+
 Reset clears every control state, bank ownership, written-length marks,
 counters, FIFOs and queues, and loads the reset values of Section 7. RAM
 contents are not cleared and are never read before they are written. While
-``rst_n`` is low, ``s_axis_tready``, ``m_axis_tvalid``, ``dec_valid``,
-``tap_valid``, ``pready`` and ``irq`` are low. After ``rst_n`` rises, the block accepts an
-APB access from the first cycle in which ``pready`` is high and an input
-beat from the first cycle in which ``s_axis_tready`` is high. A reset in
-mid-traffic discards every group, sweep and record in flight.
+the block is in reset, ``s_axis_tready``, ``m_axis_tvalid``, ``dec_valid``,
+``tap_valid``, ``pready`` and ``irq`` are low. If ``rst_n`` rises in cycle
+r, the block leaves reset in cycle r + 2. ``s_axis_tready`` is first high
+in cycle r + 3 and then in every other cycle, ``pready`` is high from cycle
+r + 3, and the block accepts an input beat or an APB access from the first
+cycle in which its ready is high. A ``trig`` pulse in cycle r or r + 1 is
+ignored. A reset in mid-traffic discards every group, sweep and record in
+flight.

@@ -172,7 +172,9 @@ but never the pass.
 
 The ports of ``pk_plx`` are those of the Papakura Plot Extractor Interface
 Specification, Section 2. ``rst_n`` drives ``pk_rst_sync``, and every unit
-takes ``clk`` and the synchronized reset ``rst_sync_n``.
+takes ``clk`` and the synchronized reset ``rst_sync_n``. ``pk_rst_sync``
+samples ``rst_n`` on every edge with no asynchronous clear, so the reset
+asserts and releases just after an edge and no output changes between edges.
 
 4.2 pk_plx_in
 -------------

@@ -168,8 +168,8 @@ in force or not.
 3.5 Input flow
 --------------
 
-``s_axis_tready`` is high whenever the input FIFO has room and low during
-reset. The FIFO holds every record that ``pk_cfar`` can send while a pass
+``s_axis_tready`` is high whenever the input FIFO has room and low while the
+block is in reset (Section 8). The FIFO holds every record that ``pk_cfar`` can send while a pass
 ends and a flush runs, so with ``pk_cfar`` as the source ``s_axis_tready``
 never falls, whatever the data and whatever the plot sink does.
 
@@ -508,8 +508,9 @@ such as a flush or the age-out of many plots in one pass.
 6.1 Access
 ----------
 
-The APB4 port has no wait states. ``pready`` is low while ``rst_n`` is low
-and for the two cycles after it rises, and high from then on. ``pslverr`` is
+The APB4 port has no wait states. If ``rst_n`` rises in cycle r, ``pready``
+is high from cycle r + 2 (Section 8), and it is low while the block is in
+reset. ``pslverr`` is
 raised, the access has no effect and a read returns 0 for an unmapped
 address, an address with ``paddr[1:0]`` other than 0, a write to a read-only
 register, a write with ``pstrb`` other than 4'hF and a configuration write
@@ -753,19 +754,35 @@ makes a flush due, as a FLUSH write does.
 8 Reset
 =======
 
+``rst_n`` is sampled on every rising edge of ``clk`` by a two-stage reset
+synchronizer, and the block is in reset in cycle c + 2 exactly when
+``rst_n`` is low in cycle c. Here ``rst_n`` falls in cycle f when the edge
+that ends cycle f is the first to sample it low, and rises in cycle r when
+the edge that ends cycle r is the first to sample it high. A change close
+to an edge is resolved by the synchronizer into one of the two cycles
+beside that edge. The block therefore enters and leaves reset only just
+after a rising edge, and no output changes when ``rst_n`` falls or rises.
+
+If ``rst_n`` falls in cycle f, the block runs normally through cycle f + 1.
+Every beat and APB access sampled at the edges that end cycles f and f + 1
+is taken as usual, and the block is in reset from cycle f + 2. ``rst_n``
+must therefore stay low for at least two rising edges of a running clock,
+and a block whose clock is stopped does not enter reset.
+
 Reset clears every control state, the lists, the boundary queue, the close
 queue, the free-id FIFO, the input FIFO, counters and the lost count, and
 loads the reset values of Section 6. RAM contents are not cleared and are
-never read before they are written. While ``rst_n`` is low,
-``s_axis_tready``, ``m_axis_tvalid``, ``pready`` and ``irq`` are low.
-``s_axis_tready`` and ``pready`` rise together, two cycles after ``rst_n``
-rises, and an input beat or an APB access is accepted from that cycle.
+never read before they are written. While the block is in reset,
+``s_axis_tready``, ``m_axis_tvalid``, ``pready`` and ``irq`` are low. If
+``rst_n`` rises in cycle r, the block leaves reset in cycle r + 2.
+``s_axis_tready`` and ``pready`` rise together in cycle r + 2, and an input
+beat or an APB access is accepted from that cycle.
 
 A reset of the extractor alone discards every open and closed plot and every
 record in flight without a record or a count, and leaves ``pk_cfar``
-running. ``pk_cfar`` sees ``s_axis_tready`` low and reports what it loses as
-its own overflow. The first sweep seen after reset is incomplete, and an input
-record cut by the reset costs one input error.
+running. ``pk_cfar`` sees ``s_axis_tready`` low from cycle f + 2 and reports
+what it loses as its own overflow. The first sweep seen after reset is
+incomplete, and an input record cut by the reset costs one input error.
 
 A plot record cut by the reset ends without ``m_axis_tlast``. The sink
 realigns at the next ``m_axis_tlast``, so it receives the beats of the cut
