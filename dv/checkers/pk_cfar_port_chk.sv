@@ -120,8 +120,14 @@ module pk_cfar_port_chk #(
 
   always_ff @(posedge clk) clock_seen <= 1'b1;
 
+  // The block is in reset in each cycle that comes two cycles after one in
+  // which rst_n is low.
+  logic [1:0] rst_seen = 2'b11;
+
+  always_ff @(posedge clk) rst_seen <= {rst_seen[0], rst_n};
+
   a_reset_quiet :
-  assert property (!rst_n && clock_seen |-> !s_axis_tready && !m_axis_tvalid && !dec_valid && !pready && !irq && !tap_valid)
+  assert property (!rst_seen[1] && clock_seen |-> !s_axis_tready && !m_axis_tvalid && !dec_valid && !pready && !irq && !tap_valid)
   else $error("port: output high during reset (tready %b tvalid %b dec_valid %b pready %b irq %b tap_valid %b)",
                s_axis_tready, m_axis_tvalid, dec_valid, pready, irq, tap_valid);
 

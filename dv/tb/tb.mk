@@ -29,7 +29,7 @@ TB_SEED       ?= 1
 # -----------------------------------------------------------------------------
 TB_SIMS          ?= verilator sim
 TB_CASES         ?= $(shell $(PYTHON) dv/model/gen_case.py list)
-TB_RESET_TESTS   := reset_input reset_detect reset_sink
+TB_RESET_TESTS   := reset_input reset_detect reset_sink reset_edge
 TB_RESET_CASE    ?= reset_defaults
 # The same-cycle rows drive their own traffic and only load this case.
 TB_SAME_TESTS    := same_cycle

@@ -103,10 +103,13 @@ module tb;
     @(posedge clk);
   endtask
 
-  // Reset is asserted between clock edges and released on an edge.
-  task automatic reset_mid_traffic();
-    @(posedge clk);
-    #(HALF_PERIOD / 2);
+  // Reset is asserted between clock edges and released on an edge. A reset
+  // that is already placed falls at once.
+  task automatic reset_mid_traffic(input bit placed);
+    if (!placed) begin
+      @(posedge clk);
+      #(HALF_PERIOD / 2);
+    end
     rst_n = 1'b0;
     while (!all_done()) @(posedge clk);
     command = CMD_IDLE;
@@ -125,9 +128,35 @@ module tb;
       "reset_input":  return beats[0] >= reset_at;
       "reset_detect": return dec_seen[0] >= reset_at;
       "reset_sink":   return out_waiting[0] >= reset_at;
+      "reset_edge":   return rec_seen[0] >= reset_at;
       default:        return 0;
     endcase
   endfunction
+
+  // The edge test lowers rst_n RESET_OFFSET after a rising edge, in a cycle
+  // in which a report beat is offered and taken and s_axis_tready is high,
+  // with a tap beat as well when one comes within EDGE_SEARCH cycles.
+  localparam int RESET_OFFSET = 3;
+  localparam int EDGE_SEARCH  = 4096;
+
+  function automatic bit edge_handshake(input bit with_tap);
+    return g_lane[0].u_lane.m_axis_tvalid && g_lane[0].u_lane.m_axis_tready &&
+        g_lane[0].u_lane.s_axis_tready && (!with_tap || g_lane[0].u_lane.tap_valid);
+  endfunction
+
+  task automatic place_edge_reset();
+    int waited;
+    waited = 0;
+    forever begin
+      @(posedge clk);
+      #RESET_OFFSET;
+      if (edge_handshake(waited < EDGE_SEARCH)) break;
+      if (all_done()) $fatal(1, "reset_edge: the case ended before a report beat was taken");
+      waited++;
+    end
+    $display("RESET edge: report beat taken, s_axis_tready high, tap_valid %0d, %0d after the edge",
+             g_lane[0].u_lane.tap_valid, RESET_OFFSET);
+  endtask
 
   function automatic string base_name(input string path);
     int start;
@@ -158,6 +187,7 @@ module tb;
       case (test_name)
         "reset_input":  reset_at = 300;
         "reset_detect": reset_at = 200;
+        "reset_edge":   reset_at = 2;
         default:        reset_at = 64;
       endcase
     end
@@ -168,16 +198,17 @@ module tb;
 
     case (test_name)
       "case": run_all(CMD_RUN);
-      "reset_input", "reset_detect", "reset_sink": begin
+      "reset_input", "reset_detect", "reset_sink", "reset_edge": begin
         sink_hold = test_name == "reset_sink";
         command   = CMD_RUN;
         while (!reset_point_reached()) begin
           @(posedge clk);
           if (all_done()) $fatal(1, "%s: the case ended before the reset point %0d", test_name, reset_at);
         end
+        if (test_name == "reset_edge") place_edge_reset();
         $display("RESET asserted in cycle %0d: beats %0d decisions %0d report stall %0d", cycle,
                  beats[0], dec_seen[0], out_waiting[0]);
-        reset_mid_traffic();
+        reset_mid_traffic(test_name == "reset_edge");
         run_all(CMD_RUN);
       end
       "same_cycle", "same_shadow_copy", "same_commit_take", "same_commit_start", "same_count_read",
@@ -188,6 +219,9 @@ module tb;
       end
       default: $fatal(1, "unknown +test=%s", test_name);
     endcase
+
+    if (test_name == "reset_edge" && g_lane[0].u_lane.reset_falls == 0)
+      $fatal(1, "reset_edge: no fall of rst_n was checked");
 
     total_errors = 0;
     decisions = 0;

@@ -30,6 +30,8 @@ module tb_lane #(
 
   import tb_pkg::*;
 
+  localparam int OUTPUTS_W = 255;
+
   `include "pk_regs.vh"
   `include "pk_cmap_link.vh"
 
@@ -359,6 +361,7 @@ module tb_lane #(
           join_any
           disable fork;
           active = 1'b0;
+          hold_after_fall();
           idle_ports();
         end
         CMD_PROBE: post_reset_probe();
@@ -369,6 +372,7 @@ module tb_lane #(
           join_any
           disable fork;
           directed = 1'b0;
+          hold_after_fall();
           idle_ports();
         end
         default: ;
@@ -378,6 +382,32 @@ module tb_lane #(
       lane_done = 1'b0;
     end
   end
+
+  // The block keeps taking transfers for two edges after rst_n falls, so the
+  // inputs wind down as a source that follows the protocol would. They stay
+  // as they were until the next edge. A beat or an access that completed
+  // there is then dropped, an access in its setup phase moves on to its
+  // access phase, and every input goes idle once the block is in reset.
+  task automatic hold_after_fall();
+    bit beat_taken;
+    bit access_done;
+    if (rst_n !== 1'b0) return;
+    @(posedge clk);
+    beat_taken  = s_axis_tvalid && s_axis_tready;
+    access_done = psel && penable && pready;
+    @(negedge clk);
+    trig_pulse = 1'b0;
+    beat_trig  = 1'b0;
+    if (beat_taken) s_axis_tvalid = 1'b0;
+    if (access_done) begin
+      psel    = 1'b0;
+      penable = 1'b0;
+    end else if (psel) begin
+      penable = 1'b1;
+    end
+    @(posedge clk);
+    @(negedge clk);
+  endtask
 
   // ===========================================================================
   // One pass over the case
@@ -510,6 +540,62 @@ module tb_lane #(
     $display("RESET %s first pready in cycle %0d, first s_axis_tready in cycle %0d after release",
              tag, first_pready_cycles, first_ready_cycles);
   endtask
+
+  // ===========================================================================
+  // Outputs across a fall of rst_n
+  // ===========================================================================
+  // rst_n may fall anywhere in a cycle, and every output must hold its value
+  // until the next rising edge. The drivers leave the inputs as they were
+  // until after that edge, so any change is the block's own. The outputs are
+  // read at the edge, before its own updates.
+  logic [OUTPUTS_W-1:0] port_outputs;
+  logic [OUTPUTS_W-1:0] fall_outputs;
+  bit                   clock_running = 0;
+  int                   reset_falls = 0;
+
+  assign port_outputs = {
+    s_axis_tready,
+    prdata,
+    pready,
+    pslverr,
+    dec_valid,
+    dec_hit,
+    dec_range,
+    dec_level,
+    dec_threshold,
+    dec_depth,
+    dec_first,
+    dec_last,
+    dec_seq,
+    tap_valid,
+    tap_range,
+    tap_level,
+    tap_first,
+    tap_last,
+    tap_len,
+    tap_m,
+    tap_azim,
+    tap_seq,
+    tap_short,
+    tap_lost,
+    m_axis_tvalid,
+    m_axis_tdata,
+    m_axis_tlast,
+    irq
+  };
+
+  always @(posedge clk) clock_running = 1;
+
+  always @(negedge rst_n) begin
+    if (clock_running) begin
+      fall_outputs = port_outputs;
+      reset_falls++;
+      @(posedge clk);
+      if (port_outputs !== fall_outputs)
+        fail($sformatf("reset: outputs changed between the fall of rst_n and the next edge, bits %h %s",
+                       port_outputs ^ fall_outputs, context_text()));
+    end
+  end
 
   // ===========================================================================
   // Trigger capture
