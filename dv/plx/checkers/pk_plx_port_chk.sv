@@ -57,8 +57,14 @@ module pk_plx_port_chk (
   // ---------------------------------------------------------------------------
   // Reset
   // ---------------------------------------------------------------------------
+  // The block is in reset in each cycle that comes two cycles after one in
+  // which rst_n is low.
+  logic [1:0] rst_seen = 2'b11;
+
+  always_ff @(posedge clk) rst_seen <= {rst_seen[0], rst_n};
+
   a_reset_quiet :
-  assert property (!rst_n && clock_seen |-> !s_axis_tready && !m_axis_tvalid && !pready && !irq)
+  assert property (!rst_seen[1] && clock_seen |-> !s_axis_tready && !m_axis_tvalid && !pready && !irq)
   else $error("port: output high during reset (s_axis_tready %b m_axis_tvalid %b pready %b irq %b)",
                s_axis_tready, m_axis_tvalid, pready, irq);
 

@@ -13,6 +13,7 @@ module tb_plx;
   localparam int READY_LAG    = 2;     // cycles from rst_n rising to pready and s_axis_tready
   localparam int QUIET_CYCLES = 400;
   localparam int POLL_LIMIT   = 200000;
+  localparam int OUTPUTS_W    = 1 + 32 + 1 + 1 + 1 + 64 + 1 + 1;
 
   // ===========================================================================
   // Clock and reset
@@ -965,12 +966,73 @@ module tb_plx;
   endfunction
 
   // ===========================================================================
+  // Outputs across a fall of rst_n
+  // ===========================================================================
+  // rst_n may fall anywhere in a cycle, and every output must hold its value
+  // until the next rising edge. The inputs stay as they were until after
+  // that edge, so any change is the block's own. The outputs are read at the
+  // edge, before its own updates.
+  logic [OUTPUTS_W-1:0] port_outputs;
+  logic [OUTPUTS_W-1:0] fall_outputs;
+  bit                   clock_running = 0;
+  int                   reset_falls = 0;
+
+  assign port_outputs = {s_axis_tready, prdata, pready, pslverr, m_axis_tvalid, m_axis_tdata, m_axis_tlast, irq};
+
+  always @(posedge clk) clock_running = 1;
+
+  always @(negedge rst_n) begin
+    if (clock_running) begin
+      fall_outputs = port_outputs;
+      reset_falls++;
+      @(posedge clk);
+      if (port_outputs !== fall_outputs)
+        fail($sformatf("reset: outputs changed between the fall of rst_n and the next edge, bits %h %s",
+                       port_outputs ^ fall_outputs, where_text()));
+    end
+  end
+
+  // ===========================================================================
   // Reset in mid-traffic
   // ===========================================================================
-  // Reset falls between two beats of a record, once reset_at records are in.
-  // The rest of that record is offered from the first cycle after release, as
-  // the upstream block would, with an ID read timed to complete in the same
-  // cycle. The case then runs again from its start.
+  // Reset falls once reset_at records are in, RESET_OFFSET after a falling
+  // edge, while a beat that is not the first of its record is offered with
+  // s_axis_tready high. The rest of that record is offered from the first
+  // cycle after release, as the upstream block would, with an ID read timed
+  // to complete in the same cycle. The case then runs again from its start.
+  localparam int RESET_OFFSET = 3;
+
+  task automatic place_reset();
+    wait (records_accepted >= reset_at && record_beat > 0);
+    do begin
+      @(negedge clk);
+      #RESET_OFFSET;
+    end while (!(s_axis_tvalid && s_axis_tready && record_beat > 0));
+  endtask
+
+  // The block keeps taking transfers for two edges after rst_n falls, so the
+  // inputs wind down as a source that follows the protocol would. They stay
+  // as they were until the next edge. A beat or an access that completed
+  // there is then dropped, an access in its setup phase moves on to its
+  // access phase, and every input goes idle once the block is in reset.
+  task automatic wind_down();
+    bit beat_taken;
+    bit access_done;
+    @(posedge clk);
+    beat_taken  = s_axis_tvalid && s_axis_tready;
+    access_done = psel && penable && pready;
+    @(negedge clk);
+    if (beat_taken) s_axis_tvalid = 1'b0;
+    if (access_done) begin
+      psel    = 1'b0;
+      penable = 1'b0;
+    end else if (psel) begin
+      penable = 1'b1;
+    end
+    @(posedge clk);
+    @(negedge clk);
+  endtask
+
   task automatic reset_mid_traffic();
     in_beat_t    fragment[$];
     logic [31:0] rdata;
@@ -980,20 +1042,20 @@ module tb_plx;
 
     fork
       run_case();
-      wait (records_accepted >= reset_at && record_beat > 0);
+      place_reset();
     join_any
     disable fork;
     if (records_accepted < reset_at || record_beat == 0)
       setup_fail($sformatf("the case ended before reset point %0d", reset_at));
-    #(HALF_PERIOD / 2);
     rst_n = 1'b0;
-    $display("RESET asserted in cycle %0d after %0d records, %0d beats into a record, %0d plots out",
-             cycle, records_accepted, record_beat, out_records);
+    $display("RESET asserted in cycle %0d after %0d records, %0d beats into a record, %0d plots out, m_axis_tvalid %0d",
+             cycle, records_accepted, record_beat, out_records, m_axis_tvalid);
     for (int i = beats_accepted; i < in_q.size(); i++) begin
       fragment.push_back(in_q[i]);
       if (in_q[i].last) break;
     end
     active = 0;
+    wind_down();
     idle_ports();
     repeat (RESET_CYCLES) @(posedge clk);
 
@@ -1115,6 +1177,7 @@ module tb_plx;
     $display("TB %s test=%s case=%s seed=%0d plot_max=%0d cycles=%0d beats=%0d/%0d plots=%0d/%0d accesses=%0d/%0d tready_low=%0d errors=%0d",
              verdict, test_name, base_name(case_dir), seed, PLOT_MAX, cycle, beats_accepted,
              in_q.size(), out_records, exp_records, accesses_done, apb_q.size(), tready_low, errors);
+    if (test_name == "reset" && reset_falls == 0) setup_fail("no fall of rst_n was checked");
     if (errors != 0) $fatal(1, "test failed");
     $finish;
   end
