@@ -12,7 +12,7 @@ sys.path.insert(0, os.path.join(os.path.dirname(HERE), "model"))
 
 from cmapmodel import detector as det          # noqa: E402
 from cmapmodel.casefile import case_files, read_items, read_log   # noqa: E402
-from cmapmodel.model import CmapModel, Group   # noqa: E402
+from cmapmodel.model import RESET_ASSERT, CmapModel, Group   # noqa: E402
 
 RETURN_LATENCY = 6
 FAIL_LIMIT = 40
@@ -131,7 +131,7 @@ def check_instance(check, index, files, log):
         if hold is None:
             check.fail(tag + "reset at %d not asked for by the case" % cycle)
             hold = 0
-        events.append((cycle, ORDER_RESET, "X", (cycle, hold)))
+        events.append((cycle + RESET_ASSERT, ORDER_RESET, "X", (cycle, hold)))
     for g in order:
         events.append((g.first, ORDER_GROUP, "G", g))
     for cycle, addr, data, err in log.get("W", []):
@@ -182,7 +182,8 @@ class Returns:
     """Expected return of every tap beat.
 
     A reset of pk_cmap cuts the group that is open, so its returns from the
-    reset on are invalid even though the group was mapped.
+    cycle in which the block enters reset on are invalid even though the
+    group was mapped.
     """
 
     def __init__(self, groups, log):
@@ -195,7 +196,8 @@ class Returns:
         if g is None or not g.valid:
             return 0, 0
         tap = self.taps.get((seq, r))
-        if tap is not None and any(g.first <= x <= tap + RETURN_LATENCY for x in self.resets):
+        if tap is not None and any(g.first <= x + RESET_ASSERT <= tap + RETURN_LATENCY
+                                   for x in self.resets):
             return 0, 0
         return 1, int(g.thresholds[r])
 

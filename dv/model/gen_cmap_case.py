@@ -394,13 +394,16 @@ def cmap_slow_memory(seed):
     return c
 
 
-def cmap_reset_burst(seed, name="cmap_reset_burst", memory=(4, 40, 100)):
+def cmap_reset_burst(seed, name="cmap_reset_burst", memory=(4, 40, 100), at_return=False):
     c = land_scene(MapCase(name, seed, memory=memory))
     c.rotate(2, 16)
     for b in range(6):
         c.group(b, 2)
     label = c.after(c.seq - 2)
-    c.items.reset(label, 3, beats=5)
+    if at_return:
+        c.items.reset(label, 3, at_return=True)
+    else:
+        c.items.reset(label, 3, beats=5)
     c.map_write(cregs.GEOM, cregs.geom(0, 4), label)
     c.map_write(cregs.UPDATE, cregs.update(1, 2), label)
     c.map_write(cregs.OFFSET, q610(2.0), label)
@@ -413,6 +416,10 @@ def cmap_reset_burst(seed, name="cmap_reset_burst", memory=(4, 40, 100)):
 
 def cmap_reset_slow(seed):
     return cmap_reset_burst(seed, "cmap_reset_slow", memory=(200, 900, 50, 7))
+
+
+def cmap_reset_return(seed):
+    return cmap_reset_burst(seed, "cmap_reset_return", at_return=True)
 
 
 def cmap_random_init(seed):
@@ -484,6 +491,7 @@ CASES = {
     "cmap_slow_memory": (cmap_slow_memory, 122),
     "cmap_reset_burst": (cmap_reset_burst, 123),
     "cmap_reset_slow": (cmap_reset_slow, 123),
+    "cmap_reset_return": (cmap_reset_return, 123),
     "cmap_random_init": (cmap_random_init, 124),
     "cmap_two_instances": (cmap_two_instances, 125),
     "cmap_offset_max": (cmap_offset_max, 126),

@@ -192,15 +192,24 @@ module cmap_axi_chk #(
   // ===========================================================================
   // Reset
   // ===========================================================================
+  // A master behind a reset synchronizer (RELEASE) is in reset in each cycle
+  // that comes two cycles after one in which rst_n is low. Other masters are
+  // in reset while rst_n is low.
+  logic [1:0] rst_seen = 2'b11;
+
+  always_ff @(posedge clk) rst_seen <= {rst_seen[0], rst_n};
+
+  wire in_reset = RELEASE ? !rst_seen[1] : !rst_n;
+
   a_reset_idle :
-  assert property (!rst_n && clock_seen |-> !awvalid && !wvalid && !arvalid)
+  assert property (in_reset && clock_seen |-> !awvalid && !wvalid && !arvalid)
   else begin
     cmap_tb_pkg::assert_failures++;
     $error("%s: master valid high during reset", NAME);
   end
 
-  // Valids stay low for two cycles after reset and the response readies are
-  // high from the third cycle on.
+  // With rst_n rising in cycle r, valids stay low through cycle r + 2 and
+  // the response readies are high from cycle r + 2 on.
   int since_reset;
 
   always @(posedge clk or negedge rst_n) begin
@@ -209,15 +218,15 @@ module cmap_axi_chk #(
   end
 
   a_release_idle :
-  assert property (disable iff (!rst_n) RELEASE && clock_seen && since_reset < 2 |->
+  assert property (disable iff (!rst_n) RELEASE && clock_seen && since_reset < 3 |->
       !awvalid && !wvalid && !arvalid)
   else begin
     cmap_tb_pkg::assert_failures++;
-    $error("%s: master valid high within two cycles of reset", NAME);
+    $error("%s: master valid high within three cycles of reset", NAME);
   end
 
   a_release_ready :
-  assert property (disable iff (!rst_n) RELEASE && since_reset >= 3 |-> rready && bready)
+  assert property (disable iff (!rst_n) RELEASE && since_reset >= 2 |-> rready && bready)
   else begin
     cmap_tb_pkg::assert_failures++;
     $error("%s: rready %0d bready %0d after reset", NAME, rready, bready);

@@ -56,6 +56,11 @@ module tb_cmap_lane #(
   localparam int          REC_BEATS    = 3;
   localparam int          DRAIN_CYCLES = 2000;
   localparam int          BURST_WAIT   = 1000000;
+  localparam int          RETURN_SEARCH = 4096;
+  localparam int          RESET_OFFSET = 3;
+  localparam int          AT_RETURN    = -2;
+  localparam int          CMAP_OUTPUTS_W = 1 + 16 + 32 + 3 + 32 + 8 + 3 + 2 + 4 + 3 + 1 + 64 + 8 + 1 + 1 + 1 +
+                                           32 + 8 + 3 + 2 + 4 + 3 + 1 + 1;
   localparam logic [11:0] CM_ID        = 12'h000;
   localparam logic [11:0] CM_BASE      = 12'h00C;
   localparam logic [31:0] CM_ID_VALUE  = 32'h504B_434D;
@@ -251,6 +256,14 @@ module tb_cmap_lane #(
       .m_axi_rready (m_axi_rready)
   );
 
+`ifndef PK_CMAP_GATE
+  // The reset synchronizer's stages start unknown in silicon, and the block
+  // is undefined until two edges with rst_n low have passed. They start at 0
+  // here, as after those edges, so that the bound checkers see the block in
+  // reset from the first edge. Every other register keeps its start state.
+  initial u_cmap.u_rst_sync.rst_sync_q = '0;
+`endif
+
   // ===========================================================================
   // Plot extractor, behind the detector when the case asks for it
   // ===========================================================================
@@ -298,6 +311,13 @@ module tb_cmap_lane #(
       .m_axis_tlast (plot_tlast),
       .irq          (plx_irq)
   );
+
+  // The reset synchronizer's stages start unknown in silicon, and the block
+  // is undefined until two edges with rst_n low have passed. They start at 0
+  // here, as after those edges, so that the bound checkers see the block in
+  // reset from the first edge. Every other register keeps its start state.
+  initial u_cfar.u_rst_sync.rst_sync_q = '0;
+  initial u_plx.u_rst_sync.rst_sync_q = '0;
 
   // ===========================================================================
   // Case data
@@ -423,6 +443,7 @@ module tb_cmap_lane #(
     int          place;
     string       line;
     string       kind;
+    string       place_word;
     cmap_item_t  c;
     fd = open_case_file(lane_file("cmap"));
     line_no = 0;
@@ -432,8 +453,15 @@ module tb_cmap_lane #(
       if (kind == "CW") begin
         if ($sscanf(line, "CW %s %h %h", c.label, c.addr, c.data) == 3) c.kind = "W";
       end else if (kind == "RST") begin
-        fields = word_count(line) == 4 ? $sscanf(line, "RST %s %d %d", c.label, c.hold, c.beats) - 1 :
-            $sscanf(line, "RST %s %d", c.label, c.hold);
+        place_word = "";
+        if (word_count(line) == 4) void'($sscanf(line, "RST %s %d %s", c.label, c.hold, place_word));
+        if (place_word == "return") begin
+          c.beats = AT_RETURN;
+          fields  = 2;
+        end else begin
+          fields = word_count(line) == 4 ? $sscanf(line, "RST %s %d %d", c.label, c.hold, c.beats) - 1 :
+              $sscanf(line, "RST %s %d", c.label, c.hold);
+        end
         if (fields == 2 && c.hold > 0) c.kind = "X";
       end else if (kind == "OPT") begin
         c.kind = "M";
@@ -534,12 +562,17 @@ module tb_cmap_lane #(
     plx_penable = 1'b0;
   endtask
 
-  // The reset of pk_cmap and its memory port. The next access, a write of
-  // the same label or else an ID read, starts in the first cycle after it.
-  task automatic cmap_reset(input int hold, input bit write_next, input cmap_item_t next);
+  // The reset of pk_cmap and its memory port falls RESET_OFFSET after a
+  // rising edge. The next access, a write of the same label or else an ID
+  // read, starts in the first cycle after it.
+  task automatic cmap_reset(input int hold, input bit write_next, input cmap_item_t next,
+                            input bit placed);
     logic [31:0] rdata;
     logic        err;
-    @(negedge clk);
+    if (!placed) begin
+      @(posedge clk);
+      #RESET_OFFSET;
+    end
     log_line($sformatf("X %0d", cycle));
     cmap_rst_n = 1'b0;
     base_now   = '0;
@@ -576,6 +609,27 @@ module tb_cmap_lane #(
     end
   endtask
 
+  // A reset placed in a return falls RESET_OFFSET after the rising edge of
+  // a cycle in which pk_cmap returns a valid map threshold, with an AXI valid
+  // high as well when such a cycle comes within RETURN_SEARCH cycles.
+  task automatic wait_return();
+    longint waited;
+    waited = 0;
+    forever begin
+      @(posedge clk);
+      #RESET_OFFSET;
+      if (map_valid === 1'b1 &&
+          (waited >= RETURN_SEARCH || m_axi_arvalid || m_axi_awvalid || m_axi_wvalid))
+        break;
+      if (waited++ == BURST_WAIT) begin
+        fail($sformatf("no valid return within %0d cycles for a reset", BURST_WAIT));
+        return;
+      end
+    end
+    $display("%s reset in a return at cycle %0d, arvalid %0d awvalid %0d wvalid %0d rready %0d bready %0d",
+             tag, cycle, m_axi_arvalid, m_axi_awvalid, m_axi_wvalid, m_axi_rready, m_axi_bready);
+  endtask
+
   // Items of a label run when the detector's APB thread reaches that barrier
   task automatic run_items(input string label);
     logic [31:0] rdata;
@@ -584,11 +638,12 @@ module tb_cmap_lane #(
       if (items[i].label != label) continue;
       if (items[i].kind == "X") begin
         if (items[i].beats >= 0) wait_burst(items[i].beats);
+        if (items[i].beats == AT_RETURN) wait_return();
         if (i + 1 < items.size() && items[i+1].label == label && items[i+1].kind == "W") begin
-          cmap_reset(items[i].hold, 1, items[i+1]);
+          cmap_reset(items[i].hold, 1, items[i+1], items[i].beats == AT_RETURN);
           i++;
         end else begin
-          cmap_reset(items[i].hold, 0, items[i]);
+          cmap_reset(items[i].hold, 0, items[i], items[i].beats == AT_RETURN);
         end
       end else begin
         cmap_access(1'b1, items[i].addr, items[i].data, 0, rdata, err);
@@ -611,6 +666,61 @@ module tb_cmap_lane #(
   endtask
 
   // ===========================================================================
+  // Outputs across a fall of rst_n
+  // ===========================================================================
+  // pk_cmap's rst_n may fall anywhere in a cycle, and every output must hold
+  // its value until the next rising edge. Its inputs from pk_cfar and APB do
+  // not change in that time, and the memory port's outputs into pk_cmap
+  // reach no output of it within the cycle. The outputs are read at the
+  // edge, before its own updates.
+  logic [CMAP_OUTPUTS_W-1:0] cmap_outputs;
+  logic [CMAP_OUTPUTS_W-1:0] fall_outputs;
+  bit                        clock_running = 0;
+  int                        reset_falls = 0;
+
+  assign cmap_outputs = {
+    map_valid,
+    map_threshold,
+    cm_prdata,
+    cm_pready,
+    cm_pslverr,
+    cm_irq,
+    m_axi_awaddr,
+    m_axi_awlen,
+    m_axi_awsize,
+    m_axi_awburst,
+    m_axi_awcache,
+    m_axi_awprot,
+    m_axi_awvalid,
+    m_axi_wdata,
+    m_axi_wstrb,
+    m_axi_wlast,
+    m_axi_wvalid,
+    m_axi_bready,
+    m_axi_araddr,
+    m_axi_arlen,
+    m_axi_arsize,
+    m_axi_arburst,
+    m_axi_arcache,
+    m_axi_arprot,
+    m_axi_arvalid,
+    m_axi_rready
+  };
+
+  always @(posedge clk) clock_running = 1;
+
+  always @(negedge cmap_rst_n) begin
+    if (clock_running && rst_n === 1'b1) begin
+      fall_outputs = cmap_outputs;
+      reset_falls++;
+      @(posedge clk);
+      if (cmap_outputs !== fall_outputs)
+        fail($sformatf("reset: pk_cmap outputs changed between the fall of its rst_n and the next edge, bits %h",
+                       cmap_outputs ^ fall_outputs));
+    end
+  end
+
+  // ===========================================================================
   // Monitors and log
   // ===========================================================================
   // Every tap beat is answered exactly PK_CMAP_LAT cycles later, and
@@ -630,11 +740,20 @@ module tb_cmap_lane #(
     end
   end
 
+  // pk_cmap is in reset in each cycle that comes two cycles after one in
+  // which its rst_n is low.
+  logic [1:0] cmap_rst_seen = 2'b00;
+  logic       cmap_live;
+
+  always @(posedge clk) cmap_rst_seen <= {cmap_rst_seen[0], cmap_rst_n};
+
+  assign cmap_live = cmap_rst_seen[1];
+
   always @(posedge clk) begin
-    if (cmap_rst_n && u_cmap.grp_event)
+    if (cmap_live && u_cmap.grp_event)
       log_line($sformatf("G %0d %0d %0d %0d %0d %0d", cycle, u_cmap.grp_seq, u_cmap.grp_bin,
                          u_cmap.grp_mapped, u_cmap.grp_valid, u_cmap.grp_accumulated));
-    if (cmap_rst_n && u_cmap.vis_event)
+    if (cmap_live && u_cmap.vis_event)
       log_line($sformatf("V %0d %0d %0d %0d", cycle, u_cmap.vis_bin, u_cmap.vis_groups,
                          u_cmap.vis_read_err));
   end

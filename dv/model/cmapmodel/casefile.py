@@ -22,8 +22,9 @@ class Items:
     def write_error(self, bin_index, nth, burst=None):
         self.lines.append("WERR %d %d" % (bin_index, nth) + ("" if burst is None else " %d" % burst))
 
-    def reset(self, label, hold, beats=None):
-        self.lines.append("RST %s %d" % (label, hold) + ("" if beats is None else " %d" % beats))
+    def reset(self, label, hold, beats=None, at_return=False):
+        place = " return" if at_return else ("" if beats is None else " %d" % beats)
+        self.lines.append("RST %s %d" % (label, hold) + place)
 
     def save(self, path):
         with open(path, "w") as f:

@@ -5,6 +5,9 @@ import numpy as np
 
 from . import arith, regs
 
+# With rst_n falling in cycle x and rising in cycle r, the block is in reset
+# from cycle x + RESET_ASSERT until cycle r + RESET_RELEASE.
+RESET_ASSERT = 2
 RESET_RELEASE = 2
 
 
@@ -107,10 +110,11 @@ class CmapModel:
         self.released = None if cycle is None else cycle
 
     def reset(self, cycle, hold):
+        """rst_n falls in cycle and rises hold cycles later."""
         self.era += 1
         self._close_open("drop")
         self._reset_state(cycle + hold + RESET_RELEASE)
-        self.resets.append((cycle, cycle + hold + RESET_RELEASE))
+        self.resets.append((cycle + RESET_ASSERT, cycle + hold + RESET_RELEASE))
 
     def in_reset(self, cycle):
         return any(start <= cycle < end for start, end in self.resets)
