@@ -92,6 +92,14 @@ module tb_plx;
       .irq          (irq)
   );
 
+`ifndef PK_GATE
+  // The reset synchronizer's stages start unknown in silicon, and the block
+  // is undefined until two edges with rst_n low have passed. They start at 0
+  // here, as after those edges, so that the bound checkers see the block in
+  // reset from the first edge. Every other register keeps its start state.
+  initial dut.u_rst_sync.rst_sync_q = '0;
+`endif
+
   assign pprot = 3'b000;
 
   // ===========================================================================

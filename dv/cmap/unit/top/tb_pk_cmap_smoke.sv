@@ -139,6 +139,12 @@ module tb;
       .m_axi_rready (rready)
   );
 
+  // The reset synchronizer's stages start unknown in silicon, and the block
+  // is undefined until two edges with rst_n low have passed. They start at 0
+  // here, as after those edges, so that the bound checkers see the block in
+  // reset from the first edge. Every other register keeps its start state.
+  initial dut.u_rst_sync.rst_sync_q = '0;
+
   always #5 clk = !clk;
 
   longint cycle = 0;
@@ -179,7 +185,8 @@ module tb;
   endfunction
 
   // The memory port is reset with the block, so that no old response
-  // answers a new request.
+  // answers a new request. It ignores the master while rst_n is low, since
+  // the block still drives its valids for two edges after rst_n falls.
   always @(posedge clk) begin
     burst_t b;
     if (!rst_n) begin
@@ -191,11 +198,11 @@ module tb;
       rvalid <= 1'b0;
       bvalid <= 1'b0;
     end
-    arready <= ($urandom_range(99) < ready_pct);
-    awready <= ($urandom_range(99) < ready_pct);
-    wready  <= ($urandom_range(99) < ready_pct);
+    arready <= rst_n && ($urandom_range(99) < ready_pct);
+    awready <= rst_n && ($urandom_range(99) < ready_pct);
+    wready  <= rst_n && ($urandom_range(99) < ready_pct);
 
-    if (arvalid && arready) begin
+    if (rst_n && arvalid && arready) begin
       if (arsize != 3'd3 || arburst != 2'b01 || arlen > 8'd15 ||
           (araddr[11:0] + (arlen + 1) * 8 > 13'h1000)) begin
         $display("TB FAIL test=%s bad read burst %h len %0d", test, araddr, arlen);
@@ -207,7 +214,7 @@ module tb;
       rd_q.push_back(b);
     end
 
-    if (rvalid && rready) begin
+    if (rst_n && rvalid && rready) begin
       rd_beat++;
       if (rlast) begin
         void'(rd_q.pop_front());
@@ -226,7 +233,7 @@ module tb;
       end
     end
 
-    if (awvalid && awready) begin
+    if (rst_n && awvalid && awready) begin
       if (awsize != 3'd3 || awburst != 2'b01 || awlen > 8'd15 ||
           (awaddr[11:0] + (awlen + 1) * 8 > 13'h1000)) begin
         $display("TB FAIL test=%s bad write burst %h len %0d", test, awaddr, awlen);
@@ -238,7 +245,7 @@ module tb;
       aw_q.push_back(b);
     end
 
-    if (wvalid && wready) begin
+    if (rst_n && wvalid && wready) begin
       if (aw_q.size() == 0) begin
         $display("TB FAIL test=%s write data before its address", test);
         errors++;
@@ -260,7 +267,7 @@ module tb;
       end
     end
 
-    if (bvalid && bready) begin
+    if (rst_n && bvalid && bready) begin
       void'(b_q.pop_front());
     end
     if (!bvalid || bready) begin
