@@ -34,8 +34,8 @@ reason or no longer matches, or a cover point listed here is not hit by the
 case named beside it. Exclusions are kept, each with its reason, in
 ``dv/coverage/exclusions.txt``.
 
-The runs are the named cases, the three reset tests on ``reset_defaults``
-(``reset_input``, ``reset_detect`` and ``reset_sink``), the same-cycle test
+The runs are the named cases, the four reset tests on ``reset_defaults``
+(``reset_input``, ``reset_detect``, ``reset_sink`` and ``reset_edge``), the same-cycle test
 ``same_cycle``, also on ``reset_defaults``, and the random initial state runs
 (``smoke_ca_random`` and ``reset_defaults_random``). A run that fails writes
 no coverage and fails the target.
@@ -349,7 +349,13 @@ c_same_sum_first       same_cycle          Summary and a later detection
 
 Reset is asserted between clock edges in mid-traffic by the reset tests,
 which then probe the ports from the first cycle after release and replay
-the case, checked against the model. The four-instance case runs four
+the case, checked against the model. Every reset test checks that no output
+of the block changes between the fall of ``rst_n`` and the next rising
+edge. The inputs hold until that edge and then wind down as a source that
+keeps the protocol would, until the block is in reset. ``reset_edge``
+lowers ``rst_n`` 3 time units into a cycle of 10 in which a report beat is
+offered and taken and ``s_axis_tready`` is high, with ``tap_valid`` high as
+well when such a cycle comes within 4,096 cycles. The four-instance case runs four
 blocks with different configurations on one clock and one time base.
 
 =====================  ==================  ===================================
@@ -991,6 +997,14 @@ register reads and the ``pslverr`` values with the model's. Each feature
 has a cover point in the bound checker ``pk_plx_cov``, on port events and
 on the handshakes between the units.
 
+A reset test lowers ``rst_n`` 3 time units after a falling edge, once
+``reset_at`` records are in, while a beat that is not the first of its
+record is offered with ``s_axis_tready`` high. It checks that no output
+changes before the next rising edge, winds the inputs down as a source
+that keeps the protocol would, offers the rest of the cut record from the
+first cycle after release, with an ID read timed to complete in that cycle,
+and replays the case.
+
 ``make coverage-plx`` runs every run of ``make test-plx`` in Verilator on a
 coverage build, side by side and each with its own coverage file: the named
 cases, the sink cases at a ready percentage of 60 (``<case>_sink``), the
@@ -1568,12 +1582,14 @@ RERR <bin> <n> [<beat>]                   Error response on beat <beat> (default
                                           n-th row read of <bin>, counted from 0
 WERR <bin> <n> [<burst>]                  Error response on burst <burst> (default 0) of the
                                           n-th row write of <bin>
-RST <label> <hold> [<beats>]              Reset ``pk_cmap`` and its memory port for <hold>
+RST <label> <hold> [<beats>|return]       Reset ``pk_cmap`` and its memory port for <hold>
                                           cycles when <label> is reached. With <beats>, the
                                           reset waits for the next write burst and is
                                           asserted in the cycle after its AW handshake (0)
                                           or after <beats> W beats that are not the last of
-                                          their burst
+                                          their burst. With return, it is asserted in a
+                                          cycle with a valid return, and with an AXI valid
+                                          high when one comes within 4,096 cycles
 OPT random_init 1                         Run from random initial state
 ========================================  =====================================================
 
@@ -1599,7 +1615,8 @@ W <cycle> <addr hex> <data hex> <pslverr>                   APB write to ``pk_cm
 D <cycle> <seq> <range> <hit> <level hex> <threshold hex>   Decision port
 R <beat0 hex> <beat1 hex> <beat2 hex>                       Record on the report stream
 E <cycle> <R|W> <bin> <resp>                                Error response given, at its handshake
-X <cycle>                                                   ``pk_cmap`` reset asserted
+X <cycle>                                                   ``rst_n`` of ``pk_cmap`` falls, 3 time
+                                                            units into the cycle
 P <cycle> <time base hex>                                   Trigger pulse seen by ``pk_cfar``, with
                                                             the time base it latches
 C <name> <value>                                            Counter read once the memory is idle
@@ -1608,7 +1625,9 @@ Z <addr hex> <data hex>                                     Final memory word, f
 ==========================================================  =========================================
 
 The checker replays the events of one cycle in the order X, T of a first
-cell, W, V and E. A write error is applied to the count table at its E line,
+cell, W, V and E. Each X is replayed two cycles after its own cycle, when
+the block enters reset. Every fall of ``rst_n`` of ``pk_cmap`` is also checked
+for an output that changes before the next rising edge. A write error is applied to the count table at its E line,
 so write errors are injected on rows whose bin is not visited again within
 the memory's latency.
 
@@ -1652,6 +1671,7 @@ cmap_slow_memory      Memory of 1,000 to 4,000 cycles, ready 30%
 cmap_reset_burst      ``pk_cmap`` reset after the fifth W beat of a row write mid-scan, and
                       reconfigured from the first cycle after it
 cmap_reset_slow       As cmap_reset_burst with a memory of 200 to 900 cycles, ready 50%
+cmap_reset_return     As cmap_reset_burst with the reset in a cycle with a valid return
 cmap_random_init      As cmap_land_point from random initial state
 cmap_two_instances    Two instances on one memory (RS 0 and AB 4, RS 2 and AB 5), the first
                       reset mid-scan while the second runs
@@ -1706,7 +1726,7 @@ AXI valid held                  Every valid stays high with a stable payload unt
 AXI bursts                      INCR, size 3, at most 16 beats, no 4 KiB crossing, WLAST on
                                 the last beat only, all strobes set
 AXI outstanding                 At most 4 read and 4 write bursts outstanding
-AXI reset                       No valid during reset and the two cycles after
+AXI reset                       No valid during reset and in the first cycle after it
 Read after write                No row read is issued while a write of the same row has no
                                 response
 Buffer ownership                Each row buffer has exactly one role, and the cell path, the
@@ -1733,10 +1753,12 @@ with the group's first beat, one cycle after the tap, and only beats at
 that stage are decided. The whole block is checked for a bounded depth with
 every RAM read returning a free value, groups of 1 to 3 cells whose azimuth
 falls in four bins of the reset geometry, an APB host that writes CTRL
-alone and reads any address, and the same memory as above. That check also
+alone and reads any address, and the same memory as above. ``rst_n`` is low
+in the first two cycles, and because the synchronizer's stages start free,
+the checks wait until the block's own reset has been seen and has ended. That check also
 asserts the rules of the cell proof on the visit unit, so the two compose
-within its depth. At 24 cycles from reset it reaches the start of an update
-(first at cycle 11, after ENABLE is cleared behind a group), but neither a
+within its depth. At 24 cycles from the start it reaches the start of an update
+(first at cycle 12, after ENABLE is cleared behind a group), but neither a
 row read after a row write nor a valid return, which needs four updates of
 one bin at the reset LEARN. Read after write order and ownership are
 therefore proved only for what fits in that depth, and beyond it they rest
