@@ -10,9 +10,12 @@ The plan was reviewed against the requirements before the RTL was written,
 by working concrete cases through it at limits, under errors and across
 mode changes, and by recomputing its budgets. A second reading of the plan
 added cases 8 to 12, and a review of the finished RTL against the
-specification added case 13, which changed the commit rule. The table below gives each failing case, its severity,
-the fix, and the test or run that covers it. Test names are the top-level
-cases run by ``make test`` unless another target is named.
+specification added case 13, which changed the commit rule. Cases 14 to 17
+come from a reading of the released detector against the thesis and its
+interface, and from a review of the plan that mends them. The table below
+gives each failing case, its severity, the fix, and the test or run that
+covers it. Test names are the top-level cases run by ``make test`` unless
+another target is named.
 
 .. list-table::
    :header-rows: 1
@@ -128,6 +131,39 @@ cases run by ``make test`` unless another target is named.
        cycle in which the detector is idle, both banks are free and no group
        starts.
      - ``commit_idle``
+   * - 14
+     - Backward ACOSD and ACCAD at N = 36, p = 24 with six interferers at
+       35 dB in every window. Each backward test took its reference from
+       the k lowest levels, as the forward test does, so two interferers of
+       similar strength hid each other and d = n in nearly every window.
+       The thesis (Automatic censoring OS-CFAR in lognormal and Weibull
+       clutter, sections 4.2.2 and 4.3.3) takes the reference from the p
+       lowest samples.
+     - High
+     - Every backward test takes X(p_e), S1(p_e) and S2(p_e) as its
+       reference, and the backward tables are generated again. The
+       requirements' sentence on the test against the k lowest is the
+       forward test, and they name the thesis as the source of both.
+     - ``backward_interferers``, the interferer vectors of ``make
+       test-cen``, and ``make stats`` on every backward point
+   * - 15
+     - The p_e row of the walk arrives in its last beat, after the backward
+       tests of the first beats would need it, so the tests could not end
+       by the censoring unit's old latency at N = 48, p = 24.
+     - High
+     - The censoring unit runs its tests on a copy of the walk delayed by
+       one slot, with the p_e row held. D grows from 53 to 61 cycles in
+       every mode, and a sweep of 4,096 cells still ends within 33,000
+       cycles.
+     - ``make timing``, ``make formal`` (schedule and pipeline proofs) and
+       the latency assertions of the censoring unit
+   * - 16
+     - ``cmap_idle_valid``: ``map_valid`` held high outside the return
+       cycles, which the interface allows, stopped the run at a port
+       checker assertion.
+     - Low
+     - The port checker looks at the map return in return cycles only.
+     - ``cmap_idle_valid``
 
 Plot extractor
 ==============
@@ -420,14 +456,13 @@ flush take one cycle per plot.
        predicted, and a model that closes a flush at once cannot check the
        second arrangement.
      - Low
-     - Section 7.2 states that a flush that closes a plot in cycle 2 holds
-       the free until its last close, so each of its closes into the full
-       queue is dropped. The model closes a flush one plot per cycle against
-       the free.
-     - ``plx_flush_many_early`` (closes in cycles 1 to 4) and
-       ``plx_flush_many_at_free`` (cycles 3 to 6).
-       ``plx_flush_many_before_free`` (cycles 2 to 5) is a known failure of
-       the RTL, which frees the entry at the end of cycle 3 for that flush
+     - Section 7.2 states when the head entry is freed from the number of
+       ids in the free-id pool, so that a flush from cycle 1 holds the free
+       until its last close and a flush from cycle 2 or later does not. The
+       model closes a flush one plot per cycle against the free.
+     - ``plx_flush_many_early`` (closes in cycles 1 to 4),
+       ``plx_flush_many_before_free`` (cycles 2 to 5) and
+       ``plx_flush_many_at_free`` (cycles 3 to 6)
    * - X23
      - None shown for the rework. The cases worked through were a FLUSH at
        the end of a pass, a flush of a list of one plot written in the
@@ -488,10 +523,12 @@ The plan of the clutter map was reviewed against the requirements before any
 of its RTL was written, by working concrete cases through it. The tap to
 return budget, the update rate against the shortest visit, the sum widths,
 the row stride and the sizes of the on-chip RAMs were recomputed and hold.
+Rows C10 and C11 come from a reading of the finished block against its
+interface, and rows C12 to C16 from a review of the plan that mends them.
 The table below gives each failing case, its severity, the fix and the case
 that covers it. The cases run in the chained testbench of the detector and
-the clutter map against the clutter map model, and are listed in the
-Papakura-CFAR Test Plan.
+the clutter map against the clutter map model, or in the clutter map's own
+testbench where named, and are listed in the Papakura-CFAR Test Plan.
 
 .. list-table::
    :header-rows: 1
@@ -586,3 +623,67 @@ Papakura-CFAR Test Plan.
      - A group with more than 1,024 map cells is neither mapped nor
        accumulated, and is counted.
      - ``cmap_oversize``, an oversize group between legal ones
+   * - C10
+     - A visit in a bin of count 0 ended behind a visit whose on-demand read
+       the memory held for 1,400 cycles. Its row was marked complete only by
+       the single row engine after the other read, so its update started
+       about 500 cycles late and its accumulator stayed held. At CLEAR the
+       same visit, still without a buffer, was dropped.
+     - High
+     - A row known to have count 0 never enters the row engine and is
+       complete when its visit ends. Count-0 visits are kept at CLEAR and
+       at a geometry change, and their padding is zeroed with their own n.
+     - ``cmap_zero_behind_read``, ``cmap_zero_after_read``,
+       ``cmap_zero_clear``, ``cmap_clear_zero_queue``,
+       ``cmap_clear_zero_behind_read``, ``cmap_clear_cut_zero``,
+       ``cmap_clear_stale_prefetch`` and ``cmap_zero_geom``
+   * - C11
+     - A group cut by a ``tap_first`` beat of its own bin, with no buffer
+       free at the cut. The new visit linked the cut visit's buffer in the
+       next cycle, while that buffer's tag was dropped in the same cycle, so
+       a group was mapped from a buffer that held no row.
+     - High
+     - A buffer taken by the open visit is held from that cycle, at its
+       first cell or later, and keeps its tag. The interface states the
+       shared rows.
+     - ``cmap_cut_shared_row``, ``cmap_cut_shared_late`` and the
+       ``cut_same_bin`` scene of the clutter map's own testbench
+   * - C12
+     - A visit reverses into bin b while the on-demand read of the visit
+       that ended there is in flight. Sharing that buffer would map the
+       visit from the old row and lose the first visit's scan.
+     - High
+     - Sharing applies only to a buffer that no ended visit, update or row
+       write holds. Such a bin is pending, and the visit waits for the
+       update. The RTL already did so and the interface now says it.
+     - ``cmap_pending_reversal``, with and without a read error
+   * - C13
+     - A staring antenna from reset starts its 256th group in a pending row
+       while the count table still reads 0, so a count-0 rule checked first
+       would drop 255 groups of history.
+     - High
+     - The pending rule is checked before the count-0 rule. The RTL already
+       did so, and the interface and the group checker now follow it.
+     - ``cmap_staring_zero`` and ``cmap_toggle_long``
+   * - C14
+     - A group cuts one of its own bin and changes the geometry in the same
+       beat, so the new visit could take a row of the old geometry.
+     - High
+     - A CLEAR or geometry change in the cycle of the first cell beats the
+       link, so the visit takes count 0. The RTL already did so.
+     - The ``cut_geom`` scene of the clutter map's own testbench
+   * - C15
+     - One CTRL write clears ENABLE and sets CLEAR while a count-0 visit is
+       open, which the interface left undecided.
+     - Medium
+     - The clear is taken first and the visit is dropped, as Section 11 of
+       the interface now states.
+     - ``cmap_clear_disable``
+   * - C16
+     - A visit takes a prefetch still in flight, which then ends with an
+       error. Section 7.2 retried a failed prefetch, while Section 5.4 made
+       the error the visit's own.
+     - Medium
+     - A read that a visit has taken is not issued again, and the visit is
+       updated as after a read error. Sections 5.4 and 7.2 say so.
+     - ``cmap_prefetch_error``

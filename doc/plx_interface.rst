@@ -168,8 +168,8 @@ in force or not.
 3.5 Input flow
 --------------
 
-``s_axis_tready`` is high whenever the input FIFO has room and low during
-reset. The FIFO holds every record that ``pk_cfar`` can send while a pass
+``s_axis_tready`` is high whenever the input FIFO has room and low while the
+block is in reset (Section 8). The FIFO holds every record that ``pk_cfar`` can send while a pass
 ends and a flush runs, so with ``pk_cfar`` as the source ``s_axis_tready``
 never falls, whatever the data and whatever the plot sink does.
 
@@ -517,8 +517,9 @@ such as a flush or the age-out of many plots in one pass.
 6.1 Access
 ----------
 
-The APB4 port has no wait states. ``pready`` is low while ``rst_n`` is low
-and for the two cycles after it rises, and high from then on. ``pslverr`` is
+The APB4 port has no wait states. If ``rst_n`` rises in cycle r, ``pready``
+is high from cycle r + 2 (Section 8), and it is low while the block is in
+reset. ``pslverr`` is
 raised, the access has no effect and a read returns 0 for an unmapped
 address, an address with ``paddr[1:0]`` other than 0, a write to a read-only
 register, a write with ``pstrb`` other than 4'hF and a configuration write
@@ -733,15 +734,34 @@ CNT_REJECTED in cycle 7.
 When the report path holds two plots and the close queue is full, the entry
 at the head of the queue is freed by the end of a record. With the
 ``m_axis_tlast`` beat accepted in cycle 0, the report path reads the head
-plot's storage in cycle 1, takes it in cycle 2 and frees its entry at the
-end of cycle 3. This holds when its previous take was at least 8 cycles
-before cycle 2, unless the pass reads or writes the plot storage in cycle 1
-or returns an id in cycle 2, which a flush that starts in cycle 3 or later
-never does. A close in cycle 3 therefore finds the queue full and is
-dropped, and a close in cycle 4 takes the freed entry. A flush that closes a
-plot in cycle 2 returns that plot's id in the same cycle, because the close
-is dropped. Such a flush holds the free until its last close, so each of its
-closes into the full queue is dropped.
+plot's storage in cycle 1 and takes it in cycle 2. This holds when its
+previous take was at least 8 cycles before cycle 2, unless the pass reads or
+writes the plot storage in cycle 1, which a flush never does. The entry is
+freed at the end of the first cycle from cycle 3 on that begins with at most
+five ids in the pool of the free-id FIFO, because only then does the pool
+take the plot's id back. Every close up to that cycle finds the queue full
+and is dropped, a close in the next cycle takes the freed entry, and later
+closes are dropped until the next free.
+
+The pool holds the ids that the pass allocates next. A plot start takes one
+id from it. A merge and a dropped close each put their id into it at the end
+of their own cycle, and the report path puts its id in at the end of the
+cycle of the free. A pool of fewer than four ids is refilled to four while
+free ids remain outside it, and in a cycle that begins with six or more ids
+in the pool and starts no plot, one id leaves the pool for the rest of the
+FIFO. A free id is one of the 2 PLOT_MAX ids that belongs to no open plot
+and no close queue entry.
+
+With at least four ids free, a plot start that finds at most five ids in the
+pool leaves four there until the next merge, drop or id return. A flush that
+starts with four ids in the pool and closes plots in both cycle 1 and cycle
+2 brings the pool to six ids, and every further drop keeps it there. All its
+closes are then dropped, and the entry is freed at the end of cycle L + 2,
+where L is the cycle of its last close. Any other flush that starts with
+four ids in the pool leaves the free at the end of cycle 3, so a close in
+cycle 3 is dropped and a close in cycle 4 takes the freed entry. A flush of
+four plots that closes in cycles 2 to 5 thus queues its third plot alone,
+with a lost count of 2.
 
 CNT_PLOT_FULL is placed with the following arrangement. PLOT_MAX plots are
 open, no sweep is in progress, no flush is due and the input FIFO is empty.
@@ -765,19 +785,35 @@ makes a flush due, as a FLUSH write does.
 8 Reset
 =======
 
+``rst_n`` is sampled on every rising edge of ``clk`` by a two-stage reset
+synchronizer, and the block is in reset in cycle c + 2 exactly when
+``rst_n`` is low in cycle c. Here ``rst_n`` falls in cycle f when the edge
+that ends cycle f is the first to sample it low, and rises in cycle r when
+the edge that ends cycle r is the first to sample it high. A change close
+to an edge is resolved by the synchronizer into one of the two cycles
+beside that edge. The block therefore enters and leaves reset only just
+after a rising edge, and no output changes when ``rst_n`` falls or rises.
+
+If ``rst_n`` falls in cycle f, the block runs normally through cycle f + 1.
+Every beat and APB access sampled at the edges that end cycles f and f + 1
+is taken as usual, and the block is in reset from cycle f + 2. ``rst_n``
+must therefore stay low for at least two rising edges of a running clock,
+and a block whose clock is stopped does not enter reset.
+
 Reset clears every control state, the lists, the boundary queue, the close
 queue, the free-id FIFO, the input FIFO, counters and the lost count, and
 loads the reset values of Section 6. RAM contents are not cleared and are
-never read before they are written. While ``rst_n`` is low,
-``s_axis_tready``, ``m_axis_tvalid``, ``pready`` and ``irq`` are low.
-``s_axis_tready`` and ``pready`` rise together, two cycles after ``rst_n``
-rises, and an input beat or an APB access is accepted from that cycle.
+never read before they are written. While the block is in reset,
+``s_axis_tready``, ``m_axis_tvalid``, ``pready`` and ``irq`` are low. If
+``rst_n`` rises in cycle r, the block leaves reset in cycle r + 2.
+``s_axis_tready`` and ``pready`` rise together in cycle r + 2, and an input
+beat or an APB access is accepted from that cycle.
 
 A reset of the extractor alone discards every open and closed plot and every
 record in flight without a record or a count, and leaves ``pk_cfar``
-running. ``pk_cfar`` sees ``s_axis_tready`` low and reports what it loses as
-its own overflow. The first sweep seen after reset is incomplete, and an input
-record cut by the reset costs one input error.
+running. ``pk_cfar`` sees ``s_axis_tready`` low from cycle f + 2 and reports
+what it loses as its own overflow. The first sweep seen after reset is
+incomplete, and an input record cut by the reset costs one input error.
 
 A plot record cut by the reset ends without ``m_axis_tlast``. The sink
 realigns at the next ``m_axis_tlast``, so it receives the beats of the cut

@@ -139,6 +139,12 @@ module tb;
       .m_axi_rready (rready)
   );
 
+  // The reset synchronizer's stages start unknown in silicon, and the block
+  // is undefined until two edges with rst_n low have passed. They start at 0
+  // here, as after those edges, so that the bound checkers see the block in
+  // reset from the first edge. Every other register keeps its start state.
+  initial dut.u_rst_sync.rst_sync_q = '0;
+
   always #5 clk = !clk;
 
   longint cycle = 0;
@@ -186,7 +192,8 @@ module tb;
   endfunction
 
   // The memory port is reset with the block, so that no old response
-  // answers a new request.
+  // answers a new request. It ignores the master while rst_n is low, since
+  // the block still drives its valids for two edges after rst_n falls.
   always @(posedge clk) begin
     burst_t b;
     if (!rst_n) begin
@@ -198,11 +205,11 @@ module tb;
       rvalid <= 1'b0;
       bvalid <= 1'b0;
     end
-    arready <= ($urandom_range(99) < ready_pct);
-    awready <= ($urandom_range(99) < ready_pct);
-    wready  <= ($urandom_range(99) < ready_pct);
+    arready <= rst_n && ($urandom_range(99) < ready_pct);
+    awready <= rst_n && ($urandom_range(99) < ready_pct);
+    wready  <= rst_n && ($urandom_range(99) < ready_pct);
 
-    if (arvalid && arready) begin
+    if (rst_n && arvalid && arready) begin
       if (arsize != 3'd3 || arburst != 2'b01 || arlen > 8'd15 ||
           (araddr[11:0] + (arlen + 1) * 8 > 13'h1000)) begin
         $display("TB FAIL test=%s bad read burst %h len %0d", test, araddr, arlen);
@@ -214,7 +221,7 @@ module tb;
       rd_q.push_back(b);
     end
 
-    if (rvalid && rready) begin
+    if (rst_n && rvalid && rready) begin
       rd_beat++;
       if (rlast) begin
         void'(rd_q.pop_front());
@@ -233,7 +240,7 @@ module tb;
       end
     end
 
-    if (awvalid && awready) begin
+    if (rst_n && awvalid && awready) begin
       if (awsize != 3'd3 || awburst != 2'b01 || awlen > 8'd15 ||
           (awaddr[11:0] + (awlen + 1) * 8 > 13'h1000)) begin
         $display("TB FAIL test=%s bad write burst %h len %0d", test, awaddr, awlen);
@@ -245,7 +252,7 @@ module tb;
       aw_q.push_back(b);
     end
 
-    if (wvalid && wready) begin
+    if (rst_n && wvalid && wready) begin
       if (aw_q.size() == 0) begin
         $display("TB FAIL test=%s write data before its address", test);
         errors++;
@@ -267,7 +274,7 @@ module tb;
       end
     end
 
-    if (bvalid && bready) begin
+    if (rst_n && bvalid && bready) begin
       void'(b_q.pop_front());
     end
     if (!bvalid || bready) begin
@@ -444,6 +451,15 @@ module tb;
     end
   endfunction
 
+  function automatic void expect_invalid(input int first, input int last, input string what);
+    for (int g = first; g <= last; g++) begin
+      if (!group_valid.exists(g) || group_valid[g]) begin
+        $display("TB FAIL test=%s %s group %0d valid", test, what, g);
+        errors++;
+      end
+    end
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Directed scenes
   // ---------------------------------------------------------------------------
@@ -523,6 +539,50 @@ module tb;
     expect_valid(second, second, "cut successor");
     expect_valid(third, third, "second cut successor");
     repeat (5000) @(posedge clk);
+  endtask
+
+  // As cut_same_bin at M = 4, but the group that cuts the group in bin 6
+  // comes at M = 1, as after a reset of the detector alone. The map is
+  // cleared before the new group's lookup, so no group of the new visit may
+  // take the cut visit's row, and every one of them is invalid. The next
+  // visit in bin 6 reads the row that the new visit wrote, and its second
+  // group is valid.
+  task automatic cut_geom();
+    int first;
+    int later;
+
+    rs = 1;
+    ab = 4;
+    configure(1);
+    sweeps = 5'd4;
+    group(2, 16);
+    group(4, 16);
+    group(6, 16);
+    group(8, 16);
+    group(6, 16);
+    group(6, 16);
+    expect_valid(seq - 1, seq - 1, "M = 4");
+
+    write_hold[8] = 4000;
+    read_hold[6]  = 20;
+    read_hold[4]  = 3000;
+    group(8, 16);
+    gap = 200;
+    group(6, 16, 1'b0, 5);
+    gap = GAP;
+    sweeps = 5'd1;
+    first = seq;
+    group(6, 16);
+    group(6, 16);
+    group(6, 16);
+    group(7, 16);
+    repeat (6000) @(posedge clk);
+    group(6, 16);
+    later = seq;
+    group(6, 16);
+    repeat (PK_CMAP_LAT + 2) @(posedge clk);
+    expect_invalid(first, first + 2, "after the cut at M = 1");
+    expect_valid(later, later, "M = 1");
   endtask
 
   // ---------------------------------------------------------------------------
@@ -620,6 +680,8 @@ module tb;
       stress(stress_groups, resets != 0);
     end else if (test == "cut_same_bin") begin
       cut_same_bin();
+    end else if (test == "cut_geom") begin
+      cut_geom();
     end else begin
       $display("TB FAIL test=%s unknown test", test);
       $fatal(1, "unknown test");
