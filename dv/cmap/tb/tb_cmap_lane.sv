@@ -264,6 +264,11 @@ module tb_cmap_lane #(
   // here, as after those edges, so that the bound checkers see the block in
   // reset from the first edge. Every other register keeps its start state.
   initial u_cmap.u_rst_sync.rst_sync_q = '0;
+`else
+  // The netlist starts from X and leaves it during the long reset. Its RTL
+  // copy carries the bound checkers, so its synchronizer starts at 0 as in
+  // the RTL builds.
+  initial u_cmap.u_rtl.u_rst_sync.rst_sync_q = '0;
 `endif
 
   // ===========================================================================
