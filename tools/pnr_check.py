@@ -3,8 +3,8 @@
 # pnr_check.py : sign-off checks on the flow's layout metrics
 # =============================================================================
 """Fail unless the layout is fully routed, clean, meets setup, hold, reset
-recovery and removal, and has a minimum and a maximum delay on every port but
-the clock.
+recovery and removal and the setup and hold of paths through clear and preset
+arcs, and has a minimum and a maximum delay on every port but the clock.
 
 Usage: pnr_check.py LOGS CORNERS RESULTS, with CORNERS the file of
 corner_slack.tcl and RESULTS the folder of 6_final.v and 6_final.sdc.
@@ -23,6 +23,11 @@ CORNERS = ("slow", "fast")
 CORNER_SLACKS = tuple(f"{check}_{corner}" for check in CHECKS for corner in CORNERS)
 RESET_PINS = tuple(f"{check}_pins_{corner}" for check in ("recovery", "removal")
                    for corner in CORNERS)
+CLEAR_CHECKS = ("setup", "hold")
+CLEAR_KINDS = ("port", "data", "held")
+CLEAR_COUNTED = ("port", "data")
+CLEAR_ENDS = tuple(f"clear_{check}_{kind}_ends_{corner}" for check in CLEAR_CHECKS
+                   for kind in CLEAR_KINDS for corner in CORNERS)
 
 
 def load(logs, step):
@@ -45,10 +50,24 @@ def load_corners(path):
             value[words[0]] = float(words[1])
         except ValueError:
             value[words[0]] = words[1]
-    for key in ("die_width_um", "die_height_um") + CORNER_SLACKS + RESET_PINS:
+    for key in ("die_width_um", "die_height_um") + CORNER_SLACKS + RESET_PINS + CLEAR_ENDS:
         if key not in value:
             sys.exit(f"{key} missing in {path}")
     return value
+
+
+def clear_worst(corner):
+    """Worst slack through a clear arc per check and corner, over the ends
+    that count, as text for the summary line."""
+    worst = {}
+    for check in CLEAR_CHECKS:
+        for side in CORNERS:
+            slacks = [corner[f"clear_{check}_{kind}_{side}"] for kind in CLEAR_COUNTED
+                      if corner[f"clear_{check}_{kind}_ends_{side}"] > 0]
+            worst[f"{check}_{side}"] = f"{min(slacks):6.3f}" if slacks else "  none"
+    worst["ends"] = " ".join(f"{kind} {corner[f'clear_setup_{kind}_ends_slow']:.0f}"
+                             for kind in CLEAR_KINDS)
+    return worst
 
 
 def port_bits(netlist):
@@ -140,6 +159,16 @@ def main():
     for name in RESET_PINS:
         if corner[name] < 1:
             faults.append(f"no {name.split('_')[0]} check at the {name.split('_')[2]} corner")
+    clear = clear_worst(corner)
+    for check in CLEAR_CHECKS:
+        for side in CORNERS:
+            if sum(corner[f"clear_{check}_{kind}_ends_{side}"] for kind in CLEAR_KINDS) < 1:
+                faults.append(f"no {check} path through a clear arc at the {side} corner")
+            for kind in CLEAR_COUNTED:
+                key = f"clear_{check}_{kind}"
+                if corner[f"{key}_ends_{side}"] > 0 and corner[f"{key}_{side}"] < 0:
+                    faults.append(f"clear arc {check} slack {side} {corner[f'{key}_{side}']:.3f} ns "
+                                  f"({corner[f'{key}_from_{side}']} to {corner[f'{key}_to_{side}']})")
     ports, missing = unconstrained_ports(sys.argv[3])
     if missing:
         faults.append(f"{len(missing)} ports without both port delays ({' '.join(missing[:4])})")
@@ -158,6 +187,9 @@ def main():
           f"recovery slow {corner['recovery_slow']:6.3f} fast {corner['recovery_fast']:6.3f} ns  "
           f"removal slow {corner['removal_slow']:5.3f} fast {corner['removal_fast']:5.3f} ns "
           f"({corner['recovery_pins_slow']:.0f} pins)  "
+          f"clear setup slow {clear['setup_slow']} fast {clear['setup_fast']} ns  "
+          f"clear hold slow {clear['hold_slow']} fast {clear['hold_fast']} ns "
+          f"({clear['ends']} ends)  "
           f"drc {value['drc']:.0f}  nets {value['routed'] + value['special']:.0f}/{value['nets']:.0f}  "
           f"ports {ports - len(missing)}/{ports}  "
           f"{'; '.join(faults) or 'clean'}")
