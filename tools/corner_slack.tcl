@@ -68,9 +68,10 @@ read_db  [file join $results 6_final.odb]
 read_sdc [file join $results 6_final.sdc]
 read_spef [file join $results 6_final.spef]
 
-# The flow's constraints may carry a setting that leaves out recovery and
-# removal, so they are turned on after them.
+# The flow's constraints may carry settings that leave out recovery and
+# removal or take in clear and preset arcs, so both are set after them.
 set ::sta_recovery_removal_checks_enabled 1
+set ::sta_preset_clear_arcs_enabled 0
 
 set block [ord::get_db_block]
 set die   [$block getDieArea]

@@ -172,11 +172,13 @@ def main():
     ports, missing = unconstrained_ports(sys.argv[3])
     if missing:
         faults.append(f"{len(missing)} ports without both port delays ({' '.join(missing[:4])})")
-    # A layout whose later steps left out the reset checks was never repaired
-    # for them, whatever the corner timing finds.
-    if re.search(r"^set sta_recovery_removal_checks_enabled 0",
-                 (Path(sys.argv[3]) / "6_final.sdc").read_text(), re.MULTILINE):
+    # A layout whose later steps left out the reset checks or the clear arcs
+    # was never repaired for them, whatever the corner timing finds.
+    final_sdc = (Path(sys.argv[3]) / "6_final.sdc").read_text()
+    if re.search(r"^set sta_recovery_removal_checks_enabled 0", final_sdc, re.MULTILINE):
         faults.append("layout steps ran without recovery and removal checks")
+    if not re.search(r"^set sta_preset_clear_arcs_enabled 1", final_sdc, re.MULTILINE):
+        faults.append("layout steps ran without clear and preset arcs")
 
     # The count holds no fill cells and no macros.
     cells = value["cells"]
