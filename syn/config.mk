@@ -91,7 +91,8 @@ export PDN_TCL             = $(SYN_DIR)/pdn.tcl
 # Resets reach thousands of flops unbuffered until repair after placement,
 # so the steps before it time data pins only. The constraints that the
 # floorplan writes carry that setting into every later step, so the
-# floorplan turns recovery and removal checks on again before it writes them.
+# floorplan turns recovery and removal checks and the clear and preset arcs
+# on again before it writes them.
 export PRE_FLOORPLAN_TCL            = $(SYN_DIR)/data_timing.tcl
 export POST_FLOORPLAN_TCL           = $(SYN_DIR)/reset_timing.tcl
 export PRE_GLOBAL_PLACE_SKIP_IO_TCL = $(SYN_DIR)/data_timing.tcl
