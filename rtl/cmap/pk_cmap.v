@@ -163,6 +163,9 @@ module pk_cmap (
   wire [CMAP_AXI_CACHE_W-1:0] axi_axcache;
   wire [ CMAP_AXI_PROT_W-1:0] axi_axprot;
   wire                        axi_busy;
+  wire                        axi_awvalid;
+  wire                        axi_wvalid;
+  wire                        axi_arvalid;
   wire                        rd_cmd_valid;
   wire                        rd_cmd_ready;
   wire [     CMAP_AXI_AW-1:0] rd_cmd_addr;
@@ -618,12 +621,12 @@ module pk_cmap (
       .m_axi_awburst (m_axi_awburst),
       .m_axi_awcache (m_axi_awcache),
       .m_axi_awprot  (m_axi_awprot),
-      .m_axi_awvalid (m_axi_awvalid),
+      .m_axi_awvalid (axi_awvalid),
       .m_axi_awready (m_axi_awready),
       .m_axi_wdata   (m_axi_wdata),
       .m_axi_wstrb   (m_axi_wstrb),
       .m_axi_wlast   (m_axi_wlast),
-      .m_axi_wvalid  (m_axi_wvalid),
+      .m_axi_wvalid  (axi_wvalid),
       .m_axi_wready  (m_axi_wready),
       .m_axi_bresp   (m_axi_bresp),
       .m_axi_bvalid  (m_axi_bvalid),
@@ -634,7 +637,7 @@ module pk_cmap (
       .m_axi_arburst (m_axi_arburst),
       .m_axi_arcache (m_axi_arcache),
       .m_axi_arprot  (m_axi_arprot),
-      .m_axi_arvalid (m_axi_arvalid),
+      .m_axi_arvalid (axi_arvalid),
       .m_axi_arready (m_axi_arready),
       .m_axi_rdata   (m_axi_rdata),
       .m_axi_rresp   (m_axi_rresp),
@@ -642,6 +645,15 @@ module pk_cmap (
       .m_axi_rvalid  (m_axi_rvalid),
       .m_axi_rready  (m_axi_rready)
   );
+
+  // Master valids in reset
+  // rst_n is also ARESETn of the memory port, which is in reset from the
+  // same fall, and the protocol wants the master's valids low while ARESETn
+  // is low. The valids therefore drop with rst_n itself, ahead of the
+  // synchronizer. That change between edges meets no running neighbour.
+  assign m_axi_awvalid = axi_awvalid && rst_n;
+  assign m_axi_wvalid  = axi_wvalid && rst_n;
+  assign m_axi_arvalid = axi_arvalid && rst_n;
 
   // ===========================================================================
   // Row buffers
