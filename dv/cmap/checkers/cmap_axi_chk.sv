@@ -192,14 +192,14 @@ module cmap_axi_chk #(
   // ===========================================================================
   // Reset
   // ===========================================================================
-  // A master behind a reset synchronizer (RELEASE) is in reset in each cycle
-  // that comes two cycles after one in which rst_n is low. Other masters are
-  // in reset while rst_n is low.
+  // Valids are low while rst_n is low, as the protocol requires of ARESETn.
+  // A master behind a reset synchronizer (RELEASE) is also in reset in each
+  // cycle that comes two cycles after one in which rst_n is low.
   logic [1:0] rst_seen = 2'b11;
 
   always_ff @(posedge clk) rst_seen <= {rst_seen[0], rst_n};
 
-  wire in_reset = RELEASE ? !rst_seen[1] : !rst_n;
+  wire in_reset = !rst_n || (RELEASE && !rst_seen[1]);
 
   a_reset_idle :
   assert property (in_reset && clock_seen |-> !awvalid && !wvalid && !arvalid)

@@ -77,6 +77,19 @@ module cmap_axi_ic (
   route_t     b_route [$];
 
   // ===========================================================================
+  // Valids low while a port's rst_n is low
+  // ===========================================================================
+  for (genvar port = 0; port < 2; port++) begin : g_reset_idle
+    a_reset_idle :
+    assert property (@(posedge clk) !port_rst_n[port] |->
+        !s_axi_arvalid[port] && !s_axi_awvalid[port] && !s_axi_wvalid[port])
+    else begin
+      cmap_tb_pkg::assert_failures++;
+      $error("interconnect: port %0d valid high while its rst_n is low", port);
+    end
+  end
+
+  // ===========================================================================
   // Address channels, one holding register each
   // ===========================================================================
   logic        ar_full;
@@ -93,11 +106,11 @@ module cmap_axi_ic (
   // round robin between the two ports
   always_comb begin
     ar_grant = -1;
-    if (s_axi_arvalid[int'(ar_turn)] && port_rst_n[int'(ar_turn)]) ar_grant = int'(ar_turn);
-    else if (s_axi_arvalid[int'(!ar_turn)] && port_rst_n[int'(!ar_turn)]) ar_grant = int'(!ar_turn);
+    if (s_axi_arvalid[int'(ar_turn)]) ar_grant = int'(ar_turn);
+    else if (s_axi_arvalid[int'(!ar_turn)]) ar_grant = int'(!ar_turn);
     aw_grant = -1;
-    if (s_axi_awvalid[int'(aw_turn)] && port_rst_n[int'(aw_turn)]) aw_grant = int'(aw_turn);
-    else if (s_axi_awvalid[int'(!aw_turn)] && port_rst_n[int'(!aw_turn)]) aw_grant = int'(!aw_turn);
+    if (s_axi_awvalid[int'(aw_turn)]) aw_grant = int'(aw_turn);
+    else if (s_axi_awvalid[int'(!aw_turn)]) aw_grant = int'(!aw_turn);
     for (int i = 0; i < 2; i++) begin
       s_axi_arready[i] = !ar_full && ar_grant == i;
       s_axi_awready[i] = !aw_full && aw_grant == i;

@@ -230,6 +230,13 @@ module cmap_axi_mem #(
   // ===========================================================================
   // Channels
   // ===========================================================================
+  a_reset_idle :
+  assert property (@(posedge clk) !rst_n |-> !s_axi_arvalid && !s_axi_awvalid && !s_axi_wvalid)
+  else begin
+    assert_failures++;
+    $error("memory: master valid high while rst_n is low");
+  end
+
   always @(posedge clk or negedge rst_n) begin
     read_t  rd;
     write_t wr;

@@ -697,17 +697,22 @@ module tb_cmap_lane #(
   // ===========================================================================
   // Outputs across a fall of rst_n
   // ===========================================================================
-  // pk_cmap's rst_n may fall anywhere in a cycle, and every output must hold
-  // its value until the next rising edge. Its inputs from pk_cfar and APB do
-  // not change in that time, and the memory port's outputs into pk_cmap
-  // reach no output of it within the cycle. The outputs are read at the
-  // edge, before its own updates.
-  logic [CMAP_OUTPUTS_W-1:0] cmap_outputs;
+  // pk_cmap's rst_n may fall anywhere in a cycle. ARVALID, AWVALID and WVALID
+  // must be low from the fall on, since rst_n is also ARESETn of the memory
+  // port. Every other output must hold its value until the next rising edge.
+  // Its inputs from pk_cfar and APB do not change in that time, and the
+  // memory port's outputs into pk_cmap reach no output of it within the
+  // cycle. The valids are read one time unit after the fall, which comes
+  // RESET_OFFSET after an edge, and all outputs again at the next edge,
+  // before its own updates.
+  logic [CMAP_OUTPUTS_W-1:0] held_outputs;
   logic [CMAP_OUTPUTS_W-1:0] fall_outputs;
+  logic [               2:0] cmap_valids;
   bit                        clock_running = 0;
   int                        reset_falls = 0;
 
-  assign cmap_outputs = {
+  // every output, with the three valids at 0
+  assign held_outputs = {
     map_valid,
     map_threshold,
     cm_prdata,
@@ -720,11 +725,11 @@ module tb_cmap_lane #(
     m_axi_awburst,
     m_axi_awcache,
     m_axi_awprot,
-    m_axi_awvalid,
+    1'b0,
     m_axi_wdata,
     m_axi_wstrb,
     m_axi_wlast,
-    m_axi_wvalid,
+    1'b0,
     m_axi_bready,
     m_axi_araddr,
     m_axi_arlen,
@@ -732,20 +737,29 @@ module tb_cmap_lane #(
     m_axi_arburst,
     m_axi_arcache,
     m_axi_arprot,
-    m_axi_arvalid,
+    1'b0,
     m_axi_rready
   };
+
+  assign cmap_valids = {m_axi_arvalid, m_axi_awvalid, m_axi_wvalid};
 
   always @(posedge clk) clock_running = 1;
 
   always @(negedge cmap_rst_n) begin
     if (clock_running && rst_n === 1'b1) begin
-      fall_outputs = cmap_outputs;
+      fall_outputs = held_outputs;
       reset_falls++;
+      #1;
+      if (cmap_valids !== 3'b000)
+        fail($sformatf("reset: pk_cmap ARVALID, AWVALID, WVALID %b after the fall of its rst_n",
+                       cmap_valids));
       @(posedge clk);
-      if (cmap_outputs !== fall_outputs)
+      if (cmap_valids !== 3'b000)
+        fail($sformatf("reset: pk_cmap ARVALID, AWVALID, WVALID %b at the edge after the fall of its rst_n",
+                       cmap_valids));
+      if (held_outputs !== fall_outputs)
         fail($sformatf("reset: pk_cmap outputs changed between the fall of its rst_n and the next edge, bits %h",
-                       cmap_outputs ^ fall_outputs));
+                       held_outputs ^ fall_outputs));
     end
   end
 
