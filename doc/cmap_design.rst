@@ -469,8 +469,10 @@ The ports of ``pk_cmap`` are those of the Papakura Clutter Map Interface
 Specification, Section 2. ``rst_n`` drives ``pk_rst_sync``, and every unit
 takes ``clk`` and the synchronized reset. ``pk_rst_sync`` samples ``rst_n``
 on every edge with no asynchronous clear, so the reset asserts and releases
-just after an edge and no output changes between edges. The row buffers, the accumulators
-and their port multiplexers sit in the top. The update owns the accumulator
+just after an edge. The top ANDs the AXI engine's ARVALID, AWVALID and
+WVALID with ``rst_n`` itself, and no other output changes between edges.
+The row buffers, the accumulators and their port multiplexers sit in the
+top. The update owns the accumulator
 of the slot it works on (``own_upd_acc``) and the cell path owns the other.
 
 8.2 pk_cmap_cell
@@ -752,7 +754,8 @@ The bound checkers assert the AXI4 rules of the interface specification,
 Section 9, on every channel: stable valid and payload, lengths, sizes and
 4 KiB boundaries, WLAST and RLAST positions, full strobes, at most 4 bursts
 outstanding each way, no W beat ahead of its burst's address, and valids
-low in reset and in the two cycles after it. They also assert that no row
+low while ``rst_n`` is low, in reset and in the two cycles after it. They
+also assert that no row
 read is issued while a write or the update of its bin is outstanding, that
 one row write is in flight at a time, that every row buffer has at most one
 user per cycle apart from the refused fetch, that the cell path never reads

@@ -31,7 +31,8 @@ latency are kept in ``rtl/include/pk_cmap_link.vh`` and
 =======
 
 The ports are listed in the table below. Every input is sampled on the rising
-edge of ``clk`` and every output is driven from a register. ``rst_n`` also
+edge of ``clk``, and every output is driven from a register, apart from the
+gating of the three AXI valids by ``rst_n`` (Section 12). ``rst_n`` also
 serves as ARESETn of the AXI4 port.
 
 ==================  =====  ====  ==============================================
@@ -550,7 +551,9 @@ AxCACHE, AxPROT                                       AXI_ATTR as sampled at the
                                                       least 4 cycles before the row's
                                                       first AR or AW valid, the same
                                                       for every burst of the row
-Valids in reset and in cycle r + 2                    Low
+``m_axi_arvalid``, ``m_axi_awvalid``,                Low while ``rst_n`` is low, in
+``m_axi_wvalid``                                      reset and in cycle r + 2
+                                                      (Section 12)
 ====================================================  ====================================
 
 Because a burst's data follows its address, a memory port that takes no
@@ -784,7 +787,8 @@ that ends cycle f is the first to sample it low, and rises in cycle r when
 the edge that ends cycle r is the first to sample it high. A change close
 to an edge is resolved by the synchronizer into one of the two cycles
 beside that edge. The block therefore enters and leaves reset only just
-after a rising edge, and no output changes when ``rst_n`` falls or rises.
+after a rising edge. Apart from the three AXI valids (see below), no output
+changes when ``rst_n`` falls or rises.
 
 If ``rst_n`` falls in cycle f, the block runs normally through cycle f + 1.
 Every tap beat and APB access sampled at the edges that end cycles f and
@@ -809,11 +813,13 @@ that group in cycles f + 2 and later are invalid.
 
 ``rst_n`` is the ARESETn of the AXI4 port, and the protocol defines no reset
 of one side of a link. The memory port that faces ``pk_cmap`` must therefore
-be reset with it, from the same ``rst_n``. Note that the master's valids can
-stay high in cycles f and f + 1, after ARESETn has fallen. The memory port,
-which is in reset from that fall, must ignore them, so no AXI transfer
-completes in those cycles. A reset of ``pk_cmap`` alone abandons
-every transfer in flight. A write burst cut by reset leaves its row partly
+be reset with it, from the same ``rst_n``. ``m_axi_arvalid``,
+``m_axi_awvalid`` and ``m_axi_wvalid`` are low whenever ``rst_n`` is low,
+from the fall itself, as the protocol requires of a master while ARESETn is
+low. The AXI engine behind them runs on through cycle f + 1 and abandons
+every transfer in flight when the block enters reset in cycle f + 2. No AXI
+transfer completes in cycles f and f + 1, because the valids are low and
+the memory port is in reset. A write burst cut by reset leaves its row partly
 written, and the memory port's reset discards the rest of the burst and
 every response still owed, so that no old response answers a new request.
 Because reset has set every count to 0, no partly written row is ever read.

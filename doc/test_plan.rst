@@ -1680,10 +1680,11 @@ Z <addr hex> <data hex>                                     Final memory word, f
 
 The checker replays the events of one cycle in the order X, T of a first
 cell, W, V and E. Each X is replayed two cycles after its own cycle, when
-the block enters reset. Every fall of ``rst_n`` of ``pk_cmap`` is also checked
-for an output that changes before the next rising edge. A write error is applied to the count table at its E line,
-so write errors are injected on rows whose bin is not visited again within
-the memory's latency.
+the block enters reset. At every fall of ``rst_n`` of ``pk_cmap``, ARVALID,
+AWVALID and WVALID must be low from the fall on, and every other output must
+hold until the next rising edge. A write error is applied to the count table
+at its E line, so write errors are injected on rows whose bin is not visited
+again within the memory's latency.
 
 10.4 Cases
 ----------
@@ -1850,7 +1851,8 @@ AXI valid held                  Every valid stays high with a stable payload unt
 AXI bursts                      INCR, size 3, at most 16 beats, no 4 KiB crossing, WLAST on
                                 the last beat only, all strobes set
 AXI outstanding                 At most 4 read and 4 write bursts outstanding
-AXI reset                       No valid during reset and in the first cycle after it
+AXI reset                       No valid while ``rst_n`` is low, during reset and in the
+                                first cycle after it
 Read after write                No row read is issued while a write of the same row has no
                                 response
 Buffer ownership                Each row buffer has exactly one role, and the cell path, the
@@ -1879,7 +1881,9 @@ every RAM read returning a free value, groups of 1 to 3 cells whose azimuth
 falls in four bins of the reset geometry, an APB host that writes CTRL
 alone and reads any address, and the same memory as above. ``rst_n`` is low
 in the first two cycles, and because the synchronizer's stages start free,
-the checks wait until the block's own reset has been seen and has ended. That check also
+the checks wait until the block's own reset has been seen and has ended.
+The AXI valids are checked from the first cycle instead, and must be low
+while ``rst_n`` is low whatever the state of the engine. The bounded check also
 asserts the rules of the cell proof on the visit unit, so the two compose
 within its depth. At 24 cycles from the start it reaches the start of an update
 (first at cycle 12, after ENABLE is cleared behind a group), but neither a
@@ -1900,7 +1904,7 @@ cmap-axi-form      k-induction, depth 2     INCR, size 3, AxLEN <= 15, no 4 KiB 
 cmap-axi-wlast     k-induction, depth 2     W behind its AW, WLAST on the last    6
                                             beat only
 cmap-axi-out       k-induction, depth 2     At most 4 bursts outstanding each     7
-                                            way, quiet in reset
+                                            way, quiet in the engine's reset
 cmap-axi-cover     cover, depth 60          4 bursts outstanding each way, row    2
                                             read and write ending together
 cmap-cell          k-induction, depth 8     Return 6 cycles after its beat,       5
@@ -1908,7 +1912,9 @@ cmap-cell          k-induction, depth 8     Return 6 cycles after its beat,     
                                             when invalid
 cmap-top           bounded, depth 24        Read after write, buffer and          300
                                             accumulator ownership, loading
-                                            rules, return slot, whole groups
+                                            rules, return slot, whole groups,
+                                            AXI valids low while ``rst_n`` is
+                                            low
 cmap-top-cover     cover, depth 24          An update start                       25
 =================  =======================  ====================================  ========
 
