@@ -10,7 +10,8 @@
 # the visit unit loads a group. The whole block, with every RAM read free,
 # groups of 1 to 3 cells in four bins and CTRL the only register written, is
 # checked for a bounded depth, which includes those rules, the read after
-# write order, the ownership of the buffers and accumulators and the return.
+# write order, the ownership of the buffers and accumulators, the return,
+# and the AXI valids low while rst_n is low.
 
 BUILD_DIR ?= build
 
@@ -64,7 +65,7 @@ formal-cmap-axi-cover:
 formal-cmap-cell:
 	@sh dv/formal/prove.sh cmap-cell $(CMAP_CELL_SBY) cell_prove $(CMAP_FORMAL_DIR)/cmap_cell
 
-# whole block: bounded, depth 24 (smtbmc yices)
+# whole block, AXI valids low while rst_n is low: bounded, depth 24 (smtbmc yices)
 formal-cmap-top:
 	@sh dv/formal/prove.sh cmap-top $(CMAP_TOP_SBY) top_bmc $(CMAP_FORMAL_DIR)/cmap_top
 

@@ -274,6 +274,14 @@ module pk_cmap_formal #(
   wire live = rst_n && u_cmap.rst_sync_n && reset_seen_q;
 
   // ===========================================================================
+  // AXI valids while rst_n is low
+  // ===========================================================================
+  // rst_n is low in the first cycles, while the synchronizer and the AXI
+  // engine are still in any state, as a running engine is at a fall of
+  // rst_n. The valids must be low all the same.
+  always_comb if (!rst_n) assert (!m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid);
+
+  // ===========================================================================
   // Read after write
   // ===========================================================================
   wire       rd_issue = u_cmap.rd_cmd_valid && u_cmap.rd_cmd_ready;
