@@ -192,10 +192,14 @@ module tb;
   endfunction
 
   // The memory port is reset with the block, so that no old response
-  // answers a new request. It ignores the master while rst_n is low, since
-  // the block still drives its valids for two edges after rst_n falls.
+  // answers a new request. The block's valids must be low while rst_n is low.
   always @(posedge clk) begin
     burst_t b;
+    if (!rst_n && (arvalid || awvalid || wvalid)) begin
+      $display("TB FAIL test=%s valid high while rst_n is low, ar %0d aw %0d w %0d", test,
+               arvalid, awvalid, wvalid);
+      errors++;
+    end
     if (!rst_n) begin
       rd_q.delete();
       aw_q.delete();
