@@ -164,6 +164,20 @@ another target is named.
      - Low
      - The port checker looks at the map return in return cycles only.
      - ``cmap_idle_valid``
+   * - 17
+     - ``rst_n`` of ``pk_cfar`` alone falls between edges while a report
+       beat is offered and taken. ``m_axis_*`` and ``tap_*`` were cleared
+       at once by the synchronized reset and registered by ``pk_plx`` and
+       ``pk_cmap`` in the same edge, so one mixed beat could open a sweep
+       that the detector never sent.
+     - High
+     - The reset synchronizer samples ``rst_n`` on every edge with no
+       asynchronous clear, so every output changes only at a clock edge
+       and the block is in reset from the second edge after the fall. The
+       unit layouts time the synchronized reset with recovery and removal
+       checks.
+     - ``reset_edge``, ``reset_input`` and ``reset_sink``, which check
+       every output across each fall of ``rst_n``, and ``make pnr``
 
 Plot extractor
 ==============
@@ -488,6 +502,20 @@ flush take one cycle per plot.
        on Verilator, and the walk case of ``make perf-plx`` at PLOT_MAX 128
        and 256 on Verilator, whose holds of 272 and 528 cycles are within
        the limits of 288 and 544
+   * - X24
+     - ``rst_n`` of ``pk_plx`` alone falls inside the setup window of
+       ``pk_cfar``'s flops while a record beat is offered. The synchronized
+       reset fell at once and cleared ``s_axis_tready`` between edges, and
+       ``pk_cfar`` loads its FIFO pointer and record state from that ready
+       in one edge, so those flops could resolve apart and every later
+       summary waited for one detection more.
+     - High
+     - The reset synchronizer samples ``rst_n`` on every edge with no
+       asynchronous clear, so the block enters reset at the second edge
+       after the fall and no output changes between edges.
+     - Every reset run of ``make test-plx``, which lowers ``rst_n`` 3 time
+       units after a falling edge during a beat and checks that no output
+       changes before the next rising edge
 
 The review also noted that a plot closed by azimuth split keeps the sweeps
 from its valley up to the sweep before the rise, which biases its centroids
@@ -498,8 +526,8 @@ The budgets were recomputed for the specification. A hold of the input
 lasts at most 2 PLOT_MAX + 32 cycles (544 at PLOT_MAX = 256, 4,128 at
 2,048), in which ``pk_cfar`` sends at most 89 and 537 records against FIFO
 depths of 128 and 1,024. A pass at L = 64 takes at most about 420 cycles,
-flush included, against a sweep of 589, and at L = 4,096 about 5,400
-against 32,845. The widths hold with little margin. At 4,096 x 255 cells of
+flush included, against a sweep of 597, and at L = 4,096 about 5,400
+against 32,853. The widths hold with little margin. At 4,096 x 255 cells of
 weight 65,535 the sum of w reaches 6.845 x 10^10 against 2^36 = 6.872 x
 10^10, the sum of w da at most 2.243 x 10^15 against 2^51 = 2.252 x 10^15,
 and the sum of w r over one run at most 6.63 x 10^10 against 2^36. The range
@@ -687,3 +715,24 @@ testbench where named, and are listed in the Papakura-CFAR Test Plan.
      - A read that a visit has taken is not issued again, and the visit is
        updated as after a read error. Sections 5.4 and 7.2 say so.
      - ``cmap_prefetch_error``
+   * - C17
+     - ``rst_n`` of ``pk_cmap`` alone falls between edges in a return
+       cycle. ``map_valid`` and ``map_threshold`` were cleared at once and
+       loaded by the detector's threshold unit in the same edge, so a
+       decision could take a partly cleared map threshold with MAP set.
+     - High
+     - The reset synchronizer samples ``rst_n`` on every edge with no
+       asynchronous clear, so the block enters reset at the second edge
+       after the fall and the return changes only at an edge.
+     - ``cmap_reset_return``, and every reset case, which checks the
+       outputs across each fall of ``rst_n``
+   * - C18
+     - With the reset taken at the second edge, ARVALID, AWVALID and
+       WVALID stayed high for two cycles after ARESETn fell, which the
+       AXI4 protocol does not allow and a standard memory port rejects.
+     - High
+     - The three valids are also gated by ``rst_n`` itself, so they are
+       low from its fall. The memory port shares that reset, so the change
+       between edges meets no running neighbour.
+     - ``cmap_reset_return`` and ``cmap_reset_burst`` with the strict AXI
+       checker and interconnect, and the whole-block proof
