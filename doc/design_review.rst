@@ -551,8 +551,9 @@ The plan of the clutter map was reviewed against the requirements before any
 of its RTL was written, by working concrete cases through it. The tap to
 return budget, the update rate against the shortest visit, the sum widths,
 the row stride and the sizes of the on-chip RAMs were recomputed and hold.
-Rows C10 and C11 come from a reading of the finished block against its
-interface, and rows C12 to C16 from a review of the plan that mends them.
+Rows C10, C11 and C17 come from a reading of the finished block against
+its interface, and rows C12 to C16 and C18 from a review of the plan that
+mends them.
 The table below gives each failing case, its severity, the fix and the case
 that covers it. The cases run in the chained testbench of the detector and
 the clutter map against the clutter map model, or in the clutter map's own
