@@ -51,7 +51,12 @@ export SLOW_LIB_FILES       = $(CELL_LIB_DIR)/sg13g2_stdcell_slow_1p08V_125C.lib
 export FAST_LIB_FILES       = $(CELL_LIB_DIR)/sg13g2_stdcell_fast_1p32V_m40C.lib $(ADDITIONAL_FAST_LIBS)
 export TYP_LIB_FILES        = $(CELL_LIB_DIR)/sg13g2_stdcell_typ_1p20V_25C.lib $(ADDITIONAL_TYP_LIBS)
 
-export HOLD_SLACK_MARGIN    = 0.2
+# The hold repair of pk_plx_asc after the clock tree stops at the router's
+# buffer limit, and at 0.2 ns of margin an input path was left 0.010 ns short
+# of hold at the slow corner after routing. A margin of 0.3 ns closes it.
+HOLD_MARGIN_pk_plx_asc = 0.3
+
+export HOLD_SLACK_MARGIN    = $(or $(HOLD_MARGIN_$(PNR_TOP)),0.2)
 
 # -----------------------------------------------------------------------------
 # Floorplan
