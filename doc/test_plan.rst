@@ -1712,9 +1712,10 @@ cmap_change_l                L changed from 64 to 72 mid-scan
 cmap_short_sweeps            M = 2, short sweeps in land bins and a sweep without trigger, CMAP_MODE 2
 cmap_oversize                Two groups at L = 1,032 (1,032 map cells) between groups at L = 64
 cmap_read_error              Read errors on the third read of bin 3 and on beat 0 of the fourth of bin 9
-cmap_read_error_slow         As cmap_read_error with a memory of 1,500 to 3,000 cycles, ready 50%, and
-                             an error on beat 3 of the second read of bin 5, so that the errors fall
-                             on rows that a visit already holds
+cmap_read_error_slow         A memory of 1,500 to 3,000 cycles, ready 50%, and read errors on the third
+                             read of bin 6, beat 0 of the second of bin 9 and beat 3 of the second of
+                             bin 1, each on a row that a visit takes, so that three visits are updated
+                             after a read error
 cmap_write_error             Write errors on the second write of bin 4 and the third of bin 9
 cmap_learn_k7                K = 7, LEARN = 12, CMAP_MODE 2, 20 scans of 4 bins from a cleared map
 cmap_mode0                   CMAP_MODE 0 with a moving target

@@ -335,9 +335,9 @@ def cmap_read_error(seed):
 
 def cmap_read_error_slow(seed):
     c = land_scene(MapCase("cmap_read_error_slow", seed, memory=(1500, 3000, 50)))
-    c.items.read_error(3, 2)
-    c.items.read_error(9, 3, beat=0)
-    c.items.read_error(5, 1, beat=3)
+    c.items.read_error(6, 2, beat=0)
+    c.items.read_error(9, 1, beat=0)
+    c.items.read_error(1, 1, beat=3)
     c.rotate(6, 16)
     return c
 
