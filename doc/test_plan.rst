@@ -1764,6 +1764,10 @@ cmap_cut_shared_row          Bin 8 of count 0 written with a late response, a re
                              its second group must be mapped.
 cmap_cut_shared_late         As cmap_cut_shared_row with the cut after the 63rd beat, 94 cycles
                              before the cutting ``tap_first``
+cmap_cut_free_buffer         Visits in bins 3, 7, 11 and 14, each cut after the fifth beat of its first
+                             group by a group of its own bin while a row buffer is free. The new visit
+                             reads its row again on demand, held 3,000 cycles, so its second group
+                             must be unmapped and its eighth mapped.
 cmap_clear_read_wait         A visit in bin 3 ended while its read is held 3,000 cycles, then CLEAR.
                              The visit is dropped.
 cmap_geom_read_wait          As cmap_clear_read_wait with RS changed in place of CLEAR
@@ -1948,7 +1952,8 @@ M92 to M95               AXI engine    4      4       0
 M96 to M99               Registers     4      4       0       M98 survived the first run and is
                                                               killed by the BASE check at every AB
 M100 to M103             Row update    4      4       0
-M80, M82, M87, M89, M90  Visit         5      5       0       cmap_wrap
+M80, M82, M89, M90       Visit         4      4       0       cmap_wrap
+M87                      Visit         1      1       0       cmap_cut_free_buffer
 M85                      Visit         1      1       0       cmap_sector_scan
 M86                      Visit         1      1       0       cmap_sector_slow
 M81, M91                 Visit         2      0       2       Survive every chained case
@@ -1966,6 +1971,15 @@ the slot reference vector. The loop below it sets the three entries in use,
 and no visit, row engine or slot holds index 3, so no reader selects the
 entry. That argument is taken from the RTL and has not been proved with a
 miter, because the visit unit has no miter harness.
+
+M87 leaves a new visit without its buffer for one cycle after the visit
+starts, so the visit looks its bin up again in that cycle. Mostly it takes
+the same buffer one cycle late, which delays the prefetch allocation and the
+row engine's preference for the visit's own read by that cycle. After a cut
+with a free buffer, the cut visit's buffer still carries the bin in that
+cycle, and the fault takes it when its index is the higher one. The visit
+then maps its second group from the cut visit's row and drops its own
+on-demand read, which ``cmap_cut_free_buffer`` detects in bin 14.
 
 10.8 Coverage
 -------------

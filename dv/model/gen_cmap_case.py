@@ -791,6 +791,27 @@ def cmap_geom_read_wait(seed):
     return c
 
 
+def cmap_cut_free_buffer(seed):
+    c = land_scene(MapCase("cmap_cut_free_buffer", seed, learn=1, memory=(4, 4, 100)))
+    c.rotate(1, 16)
+
+    # A cut by a group of the same bin while a row buffer is free. The new
+    # visit must read its row on demand and not take the cut visit's buffer,
+    # so the held read leaves its second group unmapped. The four bins meet
+    # the buffer indices in different orders.
+    for b in (3, 7, 11, 14):
+        c.group(b - 2, 1)
+        c.group(b - 1, 1)
+        c.items.delay("R", b, 1, 3000)
+        c.items.cut(c.seq, 5)
+        for _ in range(9):
+            c.group(b, 1)
+        c.expect_mapped(c.seq - 7, False)
+        c.expect_mapped(c.seq - 1)
+    c.rotate(2, 16, first_scan=2)
+    return c
+
+
 CASES = {
     "cmap_land_point": (cmap_land_point, 101),
     "cmap_moving_targets": (cmap_moving_targets, 102),
@@ -839,6 +860,7 @@ CASES = {
     "cmap_clear_disable": (cmap_clear_disable, 143),
     "cmap_prefetch_error": (cmap_prefetch_error, 144),
     "cmap_zero_geom": (cmap_zero_geom, 145),
+    "cmap_cut_free_buffer": (cmap_cut_free_buffer, 146),
 }
 
 
