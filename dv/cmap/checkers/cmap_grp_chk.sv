@@ -58,9 +58,8 @@ module cmap_grp_chk (
   localparam logic [31:0] RESET_GEOM = 32'h0000_0802;
 
   // A row read must have ended this many cycles before a group's first cell
-  // for the group to be required mapped. The spec leaves the cycles between
-  // the last beat and the row's completion to the design.
-  localparam int READY_SLACK = 2;
+  // for the group to be required mapped
+  localparam int READY_SLACK = 1;
 
   longint cycle = 0;
 
