@@ -551,7 +551,7 @@ AxCACHE, AxPROT                                       AXI_ATTR as sampled at the
                                                       least 4 cycles before the row's
                                                       first AR or AW valid, the same
                                                       for every burst of the row
-``m_axi_arvalid``, ``m_axi_awvalid``,                Low while ``rst_n`` is low, in
+``m_axi_arvalid``, ``m_axi_awvalid``,                 Low while ``rst_n`` is low, in
 ``m_axi_wvalid``                                      reset and in cycle r + 2
                                                       (Section 12)
 ====================================================  ====================================
@@ -564,8 +564,8 @@ ordered only by the rule of Section 7.3.
 
 One row read and one row write can be in progress at once. A row's bursts
 are issued in address order. The rate needed is modest. A visit of one group
-at L = 64 lasts 589 cycles and moves one 128-byte row each way, and at L =
-4,096 and RS = 2 a visit of one group lasts 32,845 cycles and moves 2 KiB
+at L = 64 lasts 597 cycles and moves one 128-byte row each way, and at L =
+4,096 and RS = 2 a visit of one group lasts 32,853 cycles and moves 2 KiB
 each way.
 
 10 Registers

@@ -394,8 +394,8 @@ c_sweep_done           quad_instances      Sweeps complete in four
 7 Results
 =========
 
-The figures below were measured by ``make coverage`` with two jobs, over
-all 33 runs: the 27 named cases, the three reset tests, ``same_cycle``,
+The figures below were measured by ``make coverage`` within ``make check``,
+over all 36 runs: the named cases, the reset tests, ``same_cycle``,
 ``smoke_ca_random`` and ``reset_defaults_random``. Every run passed. The
 run time was not measured, because other jobs loaded the machine.
 
@@ -405,8 +405,8 @@ the two exclusions applied.
 ========  ================  ================
 Unit      Lines             Branches
 ========  ================  ================
-cen       151/151   100.0%  50/50    100.0%
-common    35/35     100.0%  18/18    100.0%
+cen       169/169   100.0%  62/62    100.0%
+common    32/32     100.0%  16/16    100.0%
 csr       309/310    99.7%  94/94    100.0%
 exc       103/103   100.0%  38/38    100.0%
 ing       277/277   100.0%  94/94    100.0%
@@ -414,7 +414,7 @@ rank      290/290   100.0%  56/56    100.0%
 rpt       162/162   100.0%  47/48     97.9%
 thr       233/233   100.0%  76/76    100.0%
 win       450/450   100.0%  75/75    100.0%
-Total     2010/2011  99.9%  548/549   99.8%
+Total     2025/2026  99.9%  558/559   99.8%
 ========  ================  ================
 
 All 96 cover points are hit, each by every case named for it in Sections 2
@@ -477,14 +477,11 @@ report-records             k-induction, depth 4     FIFO 4, queue 2             
 report-summaries           k-induction, depth 4     FIFO 4, queue 2             22
 =========================  =======================  ==========================  ========
 
-The target was run again on release 1.1, with the clutter map link, by
-``make formal FORMAL_JOBS=2`` on a machine at a load of about 30. Every
-proof and cover in the table above and in section 8.4 passed, in 12 to 145
-seconds each. The pipeline proof and its cover passed again with the map
-return free (section 8.1), the cover in under 150 seconds. The plot extractor's
-``plx-cover`` reached its 600-second limit with ``c_drop`` unreached, in that
-run and again when run alone at the same load, so the target failed. Its
-other tasks passed.
+The target was run again on release 1.2 within ``make check``. Every proof
+and cover in the table above and in section 8.4 passed, in 5 to 145
+seconds each, the pipeline proof and its cover with the map return free
+(section 8.1), and every task of the plot extractor and the clutter map
+passed in the same run.
 
 8.1 Detector chain
 ------------------
@@ -1990,29 +1987,28 @@ runs of the three unit tests in Verilator, on coverage builds with every
 bound checker of the clutter map, and judges line and branch coverage of
 ``rtl/cmap/`` against 90% and the cover points of Section 10.5. A run that
 fails counts for no coverage, and any failed run fails the target. The
-figures measured over its 42 runs, all of which pass, are given in the
-table below. No exclusion is listed.
+figures measured over its 61 runs in ``make check``, all of which pass, are
+given in the table below. No exclusion is listed.
 
 =============  ===============  ==============
 Unit           Lines            Branches
 =============  ===============  ==============
 pk_cmap        21/21    100.0%  22/22   100.0%
 pk_cmap_axi    182/182  100.0%  60/60   100.0%
-pk_cmap_buf    119/126   94.4%  48/52    92.3%
+pk_cmap_buf    131/135   97.0%  54/56    96.4%
 pk_cmap_cell   141/141  100.0%  48/48   100.0%
 pk_cmap_cnt    17/17    100.0%  10/10   100.0%
 pk_cmap_csr    141/141  100.0%  24/24   100.0%
 pk_cmap_div    40/40    100.0%  14/14   100.0%
-pk_cmap_slot   125/126   99.2%  40/42    95.2%
+pk_cmap_slot   130/130  100.0%  42/42   100.0%
 pk_cmap_upd    89/89    100.0%  34/34   100.0%
-pk_cmap_vis    199/203   98.0%  63/64    98.4%
-Total          1074/1086 98.9%  363/370  98.1%
+pk_cmap_vis    205/206   99.5%  69/70    98.6%
+Total          1097/1102 99.5%  377/380  99.2%
 =============  ===============  ==============
 
 The lines left in the visit and buffer units are reachable. They are a CLEAR
-while a group is open, a visit that links a buffer already holding its row,
-and the row engine losing its request while it looks up a count or waits to
-issue the read. Every cover point of Section 10.5 is hit by its case. The
+while a group is open and the row engine losing its request while it looks
+up a count or waits to issue the read. Every cover point of Section 10.5 is hit by its case. The
 cover of a decision that takes the map threshold (c_cmap_map_used) sits in
 ``cmap_map_cov``, bound beside the detector's threshold unit in the chained
 testbench, because the MAP bit is set in the detector.
@@ -2043,7 +2039,7 @@ Every point falls within three standard errors.
 ``make perf-cmap`` plays steady rotations against a memory of 1,000 cycles
 with ready at 50%, learns for two scans and then counts the groups mapped.
 Every run must also pass the clutter map checker. Groups at the repetition
-interval must all be mapped, and back-to-back groups at L = 64 (589 cycles)
+interval must all be mapped, and back-to-back groups at L = 64 (597 cycles)
 may be left unmapped, which the run reports. Mapped and unmapped count the
 groups after learning. The results of a run in Verilator are given in the
 table below. The simulator's run has not been made.
@@ -2055,6 +2051,6 @@ l64_step1          64     0   1     2,000            32      0
 l64_step2          64     0   2     2,000            32      0
 l4096_step1        4,096  2   1     40,000           16      0
 l4096_step2        4,096  2   2     40,000           16      0
-l64_b2b_step1      64     0   1     589              7       25
-l64_b2b_step2      64     0   2     589              5       27
+l64_b2b_step1      64     0   1     597              6       26
+l64_b2b_step2      64     0   2     597              4       28
 =================  =====  ==  ====  ===============  ======  ========
