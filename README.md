@@ -13,11 +13,14 @@ threshold to the detector for every cell. All three are Verilog-2005 for one
 80 MHz clock on IHP SG13G2, and each has its own top, file list,
 specification and tests.
 
-The detector is at release 1.1, which adds the clutter map link, and the
-plot extractor at release 1.0. The clutter map is complete in function and
-tested, with the closure items it misses given in its known issues.
+The detector is at release 1.2, which takes the backward censoring tests
+against the lowest levels of the window as the thesis defines them, and the
+plot extractor at release 1.1. The clutter map is complete in function and
+tested, with the closure items it misses given in its known issues. Each
+block samples its reset on the clock, so every output changes only at a
+clock edge, and one block can be reset alone while its neighbours run.
 
-## Detector (pk_cfar), release 1.1
+## Detector (pk_cfar), release 1.2
 
 ```
  s_axis (I/Q, header) --> pk_ing --[bank 0 | bank 1]--> pk_win --> pk_rank --> pk_cen --> pk_thr --> pk_rpt --> m_axis (reports)
@@ -35,7 +38,8 @@ tested, with the closure items it misses given in its known issues.
   row of constants near the sweep ends where only one subwindow fits.
 - CA, GO, SO and OS detection, forward and backward automatic censoring by
   order statistic (ACOSD) and by cell averaging (ACCAD), and adaptive
-  excision greater-of detection.
+  excision greater-of detection. Backward tests take their reference from
+  the p lowest levels, so several strong interferers are censored together.
 - One decision every 8 cycles in every mode, at one fixed latency.
 - Detection and summary records with range, trigger time, azimuth, level,
   threshold and depth. Report backpressure never stalls detection, and
@@ -50,48 +54,49 @@ tested, with the closure items it misses given in its known issues.
 ### Timing
 
 The decision latency D, from a cell's read out of the sweep buffer to its
-decision on the `dec_*` port, is 53 cycles in every configuration, mode and
+decision on the `dec_*` port, is 61 cycles in every configuration, mode and
 censoring depth. A sweep starts 5 cycles after the input beat that completes
 its group when the detector is idle, and its prologue is 32 cycles. The
 sweep duration from hand-over to the last decision is therefore
-8L + 77 cycles for every N, G and mode. The table below gives the figures
+8L + 85 cycles for every N, G and mode. The table below gives the figures
 for a few configurations.
 
 | N | G | L | D (cycles) | Sweep duration (cycles) |
 |---|---|---|---|---|
-| 8 to 48 | 0 to 4 | 64 | 53 | 589 |
-| 8 to 48 | 0 to 4 | 1,024 | 53 | 8,269 |
-| 8 to 48 | 0 to 4 | 4,096 | 53 | 32,845 |
+| 8 to 48 | 0 to 4 | 64 | 61 | 597 |
+| 8 to 48 | 0 to 4 | 1,024 | 61 | 8,277 |
+| 8 to 48 | 0 to 4 | 4,096 | 61 | 32,853 |
 
 D is the same in every CMAP_MODE, with or without a clutter map attached.
 Cell r reaches the tap 42 + 8r cycles after the sweep's hand-over, which is
-43 cycles before its decision, and its map return is sampled exactly 6
+51 cycles before its decision, and its map return is sampled exactly 6
 cycles after the tap beat.
 
 ### Measured results
 
-The figures below were measured on the RTL of release 1.1 unless the row
-says release 1.0. Each names the make target that measured it, and each
-target is the requirements' figure. The statistical acceptance was run on
-release 1.0 and not again, because release 1.1 leaves the CFAR threshold
-path unchanged and the existing suite passes unchanged with CMAP_MODE at 0.
+The figures below were measured on the RTL of release 1.2. Each names the
+make target that measured it, and each target is the requirements' figure.
+The statistical acceptance was run on that RTL before its reset
+synchronizer changed, which leaves every decision unchanged.
 
 | Item | Target | Result | Make target |
 |---|---|---|---|
-| Sweep of 4,096 cells at N = 48, G = 4, completing beat to last decision | 33,000 cycles | 32,850 cycles | `make timing` |
-| Completing beat to first decision, every timed case | constant | 90 cycles | `make timing` |
+| Sweep of 4,096 cells at N = 48, G = 4, completing beat to last decision | 33,000 cycles | 32,858 cycles | `make timing` |
+| Completing beat to first decision, every timed case | constant | 98 cycles | `make timing` |
 | Decision spacing | 8 cycles | 8 cycles | `make timing` |
 | Log2 converter error against double precision | 0.002 log2 units | 0.00055 | `make test-log2` |
-| Pfa, 32 censoring points, full row, release 1.0 | 0.7e-3 to 1.4e-3 | 0.857e-3 to 1.126e-3 | `make stats` |
-| False censoring, 32 censoring points, full row, release 1.0 | 0.6e-2 to 1.6e-2 | 0.791e-2 to 1.153e-2 | `make stats` |
-| OS in Gaussian noise against the closed form, release 1.0 | within 3 standard errors | +0.49 and -1.21 | `make stats` |
-| Top-level runs with the map return from a testbench responder, every CMAP_MODE | all pass | 66 of 66 runs | `make test-top` |
-| Line and branch coverage of the RTL, 33 runs | 90% | 99.9% and 99.8% | `make coverage` |
+| Pfa, 32 censoring points, full row | 0.7e-3 to 1.4e-3 | 0.857e-3 to 1.146e-3 | `make stats` |
+| False censoring, 32 censoring points, full row | 0.6e-2 to 1.6e-2 | 0.841e-2 to 1.153e-2 | `make stats` |
+| OS in Gaussian noise against the closed form | within 3 standard errors | +0.49 and -1.21 | `make stats` |
+| Backward censoring with six interferers at 35 dB in every window, N = 36, p = 24 | bit for bit against the model | passes, N - d >= 6 in every full window for ACOSD and ACCAD | `make test-top` (`backward_interferers`) |
+| Top-level runs with the map return from a testbench responder, every CMAP_MODE, and a fall of `rst_n` between edges with no output changing before the next edge | all pass | 72 of 72 runs, 36 on each simulator | `make test-top` |
+| Line and branch coverage of the RTL | 90% | 2,025 of 2,026 lines and 558 of 559 branches (99.8%) over 36 runs, with two exclusions | `make coverage` |
 | Test-plan cover points | all hit | 96 of 96 | `make coverage` |
-| Detector rows of the mutant table, 40 deliberate test bugs | all killed, at most 2 waived in the whole table | 35 killed, 5 proved equivalent, 0 waived (the six rows on changed files run again on release 1.1) | `make mutants`, `make mutants-equiv` |
+| Detector rows of the mutant table, 40 deliberate test bugs | all killed, at most 2 waived in the whole table | 35 killed, 5 proved equivalent, 0 waived | `make mutants`, `make mutants-equiv` |
 | Formal proofs and covers at N = 8 | all decided | all pass, every proof unbounded, the map mode and return free in the pipeline proof | `make formal` |
-| Synthesis, slow corner, 12.5 ns | no negative slack | +0.191 ns, 160,613 cells | `make synth` |
-| Layout of each unit with the kit's Liberty files, slow and fast corners | routed, no DRC, no negative slack | all nine units met (pk_win, pk_win_tap, pk_thr, pk_rpt and pk_csr laid out again on release 1.1), least setup slack +0.600 ns (pk_exc, slow), least hold slack +0.139 ns (pk_ing, fast) | `make pnr` |
+| Synthesis, slow corner, 12.5 ns | no negative slack | +0.512 ns, 168,513 cells | `make synth` |
+| Layout of each unit with the kit's Liberty files, slow and fast corners, the synchronized reset timed with recovery and removal checks | routed, no DRC, no negative slack | all nine units met, least setup slack +0.294 ns (pk_exc, slow), least hold slack +0.161 ns (pk_ing, fast), least recovery +4.379 ns (pk_exc, slow), least removal +0.210 ns (pk_win, fast) | `make pnr` |
+| Paths from the synchronized reset through the flops' clear arcs to outputs and unreset registers, each unit, slow and fast corners | no negative slack | all nine met, least setup +0.454 ns (pk_ing, slow), least hold +0.820 ns (pk_win_tap, fast) | `make pnr` |
 | Each routed unit against its RTL, no unknown value in its reference | all nine equal | all nine proved | `make pnr` |
 | Synthesized netlist on `smoke_ca` from X, tap outputs known after reset | passes | passes | `make gate` |
 
@@ -117,15 +122,17 @@ that does not pass, each with its reason.
 |---|---|
 | Excision false alarms at the paper's 5 dB clutter edge peak at the first clutter cell, 2.0e-2 against 7.5e-3 for GO at K = 4, M = 8, with about 8e-4 in the clear on both sides (`make edge-far`, 400 sweeps). The model gives 2.8e-2 against 5.4e-3 over 40,000 sweeps, and 1.7e-2 against 2.4e-3 at K = 10, M = 16 over 20,000 sweeps (`dv/model/edge_far.py trace`) | This is what the specified algorithm does. When any clutter cell of the all-clutter lagging subwindow lies at or below B = V + C0 for the CUT before the edge (45% of sweeps at K = 4), that subwindow is not wholly excised, excision stays enabled, and T is set from clear-side levels while the CUT is clutter. doc/datapath.rst, section 7.1, gives the trace. |
 | The layout is done unit by unit, never for the whole block | The block has about 159,000 cells, and the requirements allow unit-by-unit layout past 40,000 cells. The kit's own DRC and LVS decks were not run on the unit layouts. |
-| The CUT level cover is checked at cycle 320 alone, with the bank data tied to zero | Checking every cycle up to a second sweep takes longer than the 300 s proof timeout. A second sweep of L = 24 reaches its first slot beat at cycle 313 at the earliest, so a schedule longer by 8 cycles would fail the cover. |
+| The CUT level cover is checked at cycle 328 alone, with the bank data tied to zero | Checking every cycle up to a second sweep takes longer than the 300 s proof timeout. A second sweep of L = 24 reaches its first slot beat at cycle 321 at the earliest, so a schedule longer by 8 cycles would fail the cover. |
 | Mutant row M29 is proved equivalent at WIN_MAX = 8 only | At WIN_MAX = 48 the miter did not finish within 600 s. The mutant reads a spare table entry that is tied to 0 at every size. |
 | Two coverage items are not reached | The default arm of the commit state case is reached only from a random initial state, and the lost-summary count saturating at 255 needs 255 merged summaries. |
 | The statistical acceptance accepts on the full row only | The edge rows get too few cells per point (5,712 and 8,160) to accept on, and their figures are reported by `make stats` without a pass band. |
 | A fault that stops simulated time ends only at the mutant run's wall-clock limit | Every unit testbench fails at a cycle limit taken from its stimulus, or at a limit on each wait, and a loop within one time step never reaches that check. No row of the table does so today. |
 | Mutant rows M30, M32 and M40 are proved equivalent at reduced sizes | The sorter miters run at DEPTH = 4 and the report miter with queues of 2 entries. That pk_rank never uses the level of an invalid sorter slot (M30) and that the register decode never reads the histogram bins above N_max (M40) is argued from the RTL, outside the miters. |
-| Statistics, synthesis, layout, the gate-level run and the edge measurement are outside `make check` | Their run time. Synthesis, layout and the gate-level run were run on release 1.1, the statistics and the edge measurement on release 1.0, as listed above. |
+| Statistics, synthesis, layout, the gate-level run and the edge measurement are outside `make check` | Their run time. Synthesis, layout and the gate-level run were run on release 1.2, the statistics on release 1.2 before its reset change, and the edge measurement on release 1.0, whose excision path release 1.2 leaves unchanged. |
+| Backward censoring often goes deeper than the interferers | With the calibrated tables and six interferers at 35 dB, d = N - 6 exactly in about 30% of windows for ACOSD and 70% for ACCAD, and deeper in the rest. The thesis reports about 60% at 25 dB. This is what the specified tests give with constants set for the design Pfc at every step. |
+| The censoring unit carries one slot of the walk to test every backward depth against the p_e row | It adds about 2,600 flops, 28% of the unit's area. Delaying only the lanes that the tests need would be smaller. |
 
-## Plot extractor (pk_plx), release 1.0
+## Plot extractor (pk_plx), release 1.1
 
 ```
  pk_cfar m_axis --> s_axis --> pk_plx_in --> pk_plx_run --> pk_plx_asc --> pk_plx_fin --> m_axis (plot records)
@@ -155,28 +162,31 @@ that does not pass, each with its reason.
 
 ### Measured results
 
-The figures below were measured on the release RTL at PLOT_MAX = 256 unless
-stated. Each names the make target that measured it.
+The figures below were measured on the RTL of release 1.1 at PLOT_MAX = 256
+unless stated. Release 1.1 changes only the reset synchronizer in the top,
+so the rate and soak figures measured on release 1.0 stand for it, as
+their rows say. Each names the make target that
+measured it.
 
 | Item | Target | Result | Make target |
 |---|---|---|---|
-| Plot records of every case, bit for bit against the model, both simulators | all pass | 214 of 216 runs, the other two the listed known failure `plx_flush_many_at_free` on each simulator | `make test-plx` |
+| Plot records of every case, bit for bit against the model, both simulators, with a fall of `rst_n` between edges in every reset run | all pass | 220 of 220 runs | `make test-plx` |
 | Unit tests of the input, run, association, report and register units | all pass | all pass | `make test-plx-units` |
-| Random scenes, 40 further seeds of each of the six themes, Verilator | all pass | 240 of 240 runs | `make plx-soak PLX_SOAK_SEEDS=40 PLX_SIMS=verilator` |
+| Random scenes, 40 further seeds of each of the six themes, Verilator, release 1.0 | all pass | 240 of 240 runs | `make plx-soak PLX_SOAK_SEEDS=40 PLX_SIMS=verilator` |
 | Chained scenes behind `pk_cfar` with random sink backpressure, ten scenes and one run with the link held | all pass | all pass | `make test-plx` |
-| Flush of PLOT_MAX open plots | at most PLOT_MAX cycles | 128 cycles at PLOT_MAX = 128, 256 at 256 | `make perf-plx` |
-| Walk of PLOT_MAX open plots, each with a live boundary above it | one cycle per plot | 142 cycles for 128 plots, 270 for 256, with the pass pipeline | `make perf-plx` |
-| Input hold behind the detector against the hold the input FIFO is sized for, 2 PLOT_MAX + 32 | at most 288 cycles (PLOT_MAX = 128), 544 (256) | 272 and 528 cycles | `make perf-plx` |
-| Input FIFO peak and `s_axis_tready` low cycles | tready never falls | 3 of 64 entries (128), 15 of 128 (256), 0 cycles | `make perf-plx` |
-| Worst pass at L = 64 against the sweep time | within 589 cycles | 516 cycles, 529 with the flush after it | `make perf-plx` |
+| Flush of PLOT_MAX open plots, release 1.0 | at most PLOT_MAX cycles | 128 cycles at PLOT_MAX = 128, 256 at 256 | `make perf-plx` |
+| Walk of PLOT_MAX open plots, each with a live boundary above it, release 1.0 | one cycle per plot | 142 cycles for 128 plots, 270 for 256, with the pass pipeline | `make perf-plx` |
+| Input hold behind the detector against the hold the input FIFO is sized for, 2 PLOT_MAX + 32, release 1.0 | at most 288 cycles (PLOT_MAX = 128), 544 (256) | 272 and 528 cycles | `make perf-plx` |
+| Input FIFO peak and `s_axis_tready` low cycles, release 1.0 | tready never falls | 3 of 64 entries (128), 15 of 128 (256), 0 cycles | `make perf-plx` |
+| Worst pass at L = 64 against the detector's sweep time, release 1.0 | within 589 cycles (597 with release 1.2 of the detector) | 516 cycles, 529 with the flush after it | `make perf-plx` |
 | Line and branch coverage of rtl/plx/ | 90% | 99.9% and 97.7% | `make coverage-plx` |
 | Test-plan cover points of the plot extractor | all hit | 56 of 56 | `make coverage-plx` |
 | Association sequencing, close port and id pool | proved | unbounded by PDR at PLOT_MAX = 4 and 8, with the data comparisons of the pass left free | `make formal-plx` |
 | Ids never lost or duplicated, lists sorted and disjoint | proved | id pool unbounded at PLOT_MAX = 4, list reader unbounded at PLOT_MAX = 8; the whole association bounded at depth 32 and 31 (PLOT_MAX = 4), 23 and 22 (PLOT_MAX = 8), and at depth 48 (PLOT_MAX = 2) on a three-pass plan that reaches the first drop at a full close queue (step 42) and a merge that frees room (steps 44 and 47) | `make formal-plx` |
 | Every accepted detection in exactly one plot or one counted drop | proved | input records and FIFO, run unit and report unit unbounded, sweep membership and the association's share bounded at depth 20 | `make formal-plx` |
 | Mutant rows of the plot extractor, 30 deliberate test bugs (M46 to M79 and M113, five retired) | all killed, at most 2 waived in the whole table | 29 killed, 1 proved equivalent, 0 waived | `make mutants`, `make mutants-equiv` |
-| Synthesis, slow corner, 12.5 ns | no negative slack | +0.337 ns, 71,140 cells with 15 SRAM macros | `make synth-plx` |
-| Layout of each unit with the kit's Liberty files, slow and fast corners, every port with a minimum and a maximum delay | routed, no DRC, no negative slack | all five units met, table below | `make pnr-plx` |
+| Synthesis, slow corner, 12.5 ns | no negative slack | +0.290 ns, 71,111 cells with 15 SRAM macros | `make synth-plx` |
+| Layout of each unit with the kit's Liberty files, slow and fast corners, every port with a minimum and a maximum delay, the synchronized reset timed with recovery and removal checks and through the clear arcs | routed, no DRC, no negative slack | all five units met, table below | `make pnr-plx` |
 | Each routed unit against its RTL, no unknown value in its reference | all five equal | all five proved | `make pnr-plx` |
 | Synthesized netlist on `plx_record` from X, control outputs known after reset | passes | passes, 285 beats and 8 plots | `make gate-plx` |
 | Synthesized netlist equal to its RTL, no unknown value in the reference | equal, none | equal, none | `make eq-plx` |
@@ -184,18 +194,22 @@ stated. Each names the make target that measured it.
 The plot extractor synthesizes to about 71,000 cells, so it is laid out unit
 by unit from syn/config.mk and syn/pk_plx.sdc, each unit at PLOT_MAX = 256.
 `pk_plx_asc` routes whole, so it is not split further, although its
-52,000 cells pass the 40,000 of one layout. Most of its logic is the two
+52,000 cells pass the 40,000 of one layout. Its layout alone is repaired to
+a hold margin of 0.3 ns, because at 0.2 ns the hold repair stops at the
+router's buffer limit with one input path 0.010 ns short. Most of its logic is the two
 block queues of 256 x 13 bits, which fall under the RAM wrapper's macro
 limit and are built from flops. The table below gives each unit's figures
-from `make pnr-plx`, with slack in ns.
+from `make pnr-plx`, with slack in ns. Each unit's `rst_n` is the
+synchronized reset of the top and is timed with the input delays of every
+other port.
 
-| Unit | Cells (synthesis, routed) | Macros | Die (um) | Setup slow, fast | Hold slow, fast | DRC |
-|---|---|---|---|---|---|---|
-| pk_plx_in | 4,760, 8,114 | 3 | 1400 x 700 | +5.108, +5.873 | +0.284, +0.148 | 0 |
-| pk_plx_run | 3,909, 5,199 | 0 | 401 x 401 | +1.488, +4.747 | +0.501, +0.197 | 0 |
-| pk_plx_asc | 51,970, 75,440 | 11 | 2700 x 1900 | +0.681, +4.287 | +0.167, +0.099 | 0 |
-| pk_plx_fin | 8,274, 11,410 | 1 | 800 x 800 | +1.252, +5.679 | +0.252, +0.183 | 0 |
-| pk_plx_csr | 1,505, 2,239 | 0 | 280 x 280 | +2.076, +4.958 | +0.504, +0.202 | 0 |
+| Unit | Cells (synthesis, routed) | Macros | Die (um) | Setup slow, fast | Hold slow, fast | Recovery slow, fast | Removal slow, fast | Clear arcs, setup slow, hold fast | DRC |
+|---|---|---|---|---|---|---|---|---|---|
+| pk_plx_in | 4,833, 8,183 | 3 | 1400 x 700 | +4.669, +5.577 | +0.305, +0.155 | +6.362, +8.040 | +0.541, +0.243 | +0.665, +0.842 | 0 |
+| pk_plx_run | 3,909, 5,222 | 0 | 401 x 401 | +0.375, +4.992 | +0.544, +0.201 | +6.781, +8.214 | +0.544, +0.225 | +0.292, +0.846 | 0 |
+| pk_plx_asc | 51,970, 84,228 | 11 | 2700 x 1900 | +0.241, +4.398 | +0.184, +0.133 | +5.342, +7.612 | +0.798, +0.318 | +0.206, +0.976 | 0 |
+| pk_plx_fin | 8,279, 11,513 | 1 | 800 x 800 | +0.323, +5.719 | +0.212, +0.155 | +5.138, +7.519 | +0.705, +0.300 | +0.391, +1.066 | 0 |
+| pk_plx_csr | 1,451, 2,234 | 0 | 280 x 280 | +2.052, +4.817 | +0.446, +0.202 | +5.402, +7.611 | +0.678, +0.306 | +0.693, +0.947 | 0 |
 
 The formal checks run at PLOT_MAX = 2 to 8. The id pool, the list reader and
 the input, run and report units are proved for every depth by induction,
@@ -216,7 +230,6 @@ reductions and time.
 | A pass and the flush after it can last longer than the detector's sweep at L = 4,096 | A pass lasts as long as the detector takes to send the sweep's records, so a flush after it delays the next sweep by up to 177 cycles. The backlog drains within the next pass (`make perf-plx`). |
 | The input hold margin is 16 cycles at both sizes (528 of 544, 272 of 288) | The walk case with a live boundary above every plot is the worst measured. The FIFO depth is the specification's. |
 | CNT_REPORTED is raced only in its increment cycle and 3 cycles later, and CNT_DROPPED, CNT_REJECTED and CNT_PLOT_FULL reads are not raced | The cases place reads against CNT_RECORDS, CNT_INPUT_ERR and CNT_SWEEPS on both sides of the increment. The CNT_PLOT_FULL cycle in the interface specification was read from a probe run, not a committed case. |
-| `plx_flush_many_at_free` fails on both simulators and is listed in dv/plx/known_failures.txt | A flush of four plots into a full close queue whose head is freed between its closes. The RTL follows the interface specification (Section 7.2), and the model closes a flush all at once, so it cannot place a queue free inside a flush. A flush whose first closes fall before the free loses all of them, which the specification does not state (review row X22). |
 | `plx_reset_midsweep` runs as a plain case without its reset | It is not among the reset runs of `make test-plx`, so review rows X6 and X18 are covered by the other reset runs alone. |
 | Chained runs with the link held are not part of `make coverage-plx` | The coverage run takes the chained cases with the link free. A summary merged at the very end of a scan, which leaves the last sweep to the 65,536-cycle stall rule, is not reached by the chain. |
 | Two plots within GAP_R of each other merge one sweep late when only a run that starts after the upper plot bridges them | The association forms components in stream order, as the interface specification states. It happens only after GAP_R is raised or a boundary is discarded. |
@@ -255,28 +268,25 @@ reductions and time.
 
 ### Measured results
 
-The figures below were measured on the clutter map's final RTL, except the
-rate measurement, which was run before three late changes meant to leave
-behaviour unchanged: explicit hold values in the AXI engine and the split of
-the visit unit, each proved equal to the old RTL by an equivalence check, and
-the bin match evaluated over the whole buffer index space, which was not.
-Each figure names the make target that measured it.
+The figures below were measured on the clutter map's final RTL unless the
+row says otherwise. Each figure names the make target that measured it.
 
 | Item | Target | Result | Make target |
 |---|---|---|---|
-| Chained cases `pk_cfar` to `pk_cmap` to the memory model, every map return, decision, record, counter and memory word against the model | all pass | 66 of 66 runs with every bound checker: on each simulator 29 cases, two of them again with `pk_plx` behind, and the memory model's two self-tests | `make test-cmap` |
+| Chained cases `pk_cfar` to `pk_cmap` to the memory model, every map return, decision, record, counter and memory word against the model, with a fall of `rst_n` between edges in every reset case | all pass | 104 of 104 runs with every bound checker: on each simulator 48 cases, one of them from a random initial state and two of them again with `pk_plx` behind, and the memory model's two self-tests | `make test-cmap` |
 | Unit tests of the AXI engine, the row update and the register unit | all pass | all pass, both simulators | `make test-cmap-units` |
 | Every group of a steady rotation mapped once learned, memory latency 1,000 cycles with random ready, bin steps of one and two, Verilator | all mapped | 32 of 32 at L = 64 every 2,000 cycles, 16 of 16 at L = 4,096 every 40,000 cycles, at both steps | `make perf-cmap` |
-| Back-to-back groups at L = 64 against the same memory | reported | 25 of 32 unmapped at a step of one, 27 of 32 at two | `make perf-cmap` |
+| Back-to-back groups at L = 64 against the same memory | reported | 26 of 32 unmapped at a step of one, 28 of 32 at two | `make perf-cmap` |
 | Map-only false alarms in the model after convergence, RS = 0, against the closed form | within 3 standard errors | 0.02563 against 0.02569 (K = 3), 0.01930 against 0.01918 (K = 0), 0.02362 against 0.02394 (K = 7), each within one standard error | `make stats-cmap` |
 | AXI rules of the master, valid held, burst form, WLAST, outstanding bounds | proved | unbounded by induction at full size | `make formal-cmap` |
+| Every AXI valid low while `rst_n` is low | proved | on the whole block at depth 24 | `make formal-cmap` |
 | Return exactly 6 cycles after every tap beat, valid for a whole group | proved | unbounded by induction | `make formal-cmap` |
 | No row read while a write of it is unanswered, buffer and accumulator ownership | proved | bounded at depth 24 on the whole block | `make formal-cmap` |
-| Line and branch coverage of rtl/cmap/ | 90% | 98.9% and 98.1%, with no exclusion | `make coverage-cmap` |
-| Test-plan cover points of the clutter map | all hit | 16 of 16 | `make coverage-cmap` |
+| Line and branch coverage of rtl/cmap/ | 90% | 99.5% and 99.2%, with no exclusion | `make coverage-cmap` |
+| Test-plan cover points of the clutter map | all hit | 19 of 19 | `make coverage-cmap` |
 | Mutant rows of the clutter map, 30 deliberate test bugs (M80 to M112, three retired) | all killed, at most 2 waived in the whole table | 28 killed, 2 waived with their reasons (M81, M91), 0 survived | `make mutants` |
-| Synthesis, slow corner, 12.5 ns | no negative slack | +0.338 ns, 22,245 cells with 9 SRAM macros | `make synth-cmap` |
-| Layout of the whole block with the kit's Liberty files, slow and fast corners, every port with a minimum and a maximum delay | routed, no DRC, no negative slack | 32,363 cells on 2000 x 1800 um, setup +1.679 and +4.469 ns, hold +0.525 and +0.063 ns, no DRC, every net routed | `make pnr-cmap` |
+| Synthesis, slow corner, 12.5 ns | no negative slack | +0.485 ns, 21,853 cells with 9 SRAM macros | `make synth-cmap` |
+| Layout of the whole block with the kit's Liberty files, slow and fast corners, every port with a minimum and a maximum delay, recovery and removal checked | routed, no DRC, no negative slack | 31,719 cells on 2000 x 1800 um, setup +1.226 and +4.305 ns, hold +0.614 and +0.104 ns, recovery +7.779 and +10.382 ns, removal +0.956 and +0.235 ns, through the clear arcs setup +2.439 and +6.359 ns and hold +2.251 and +0.746 ns, no DRC, every net routed | `make pnr-cmap` |
 | Routed netlist against its RTL, no unknown value in its reference | equal, none | equal, none | `make pnr-cmap` |
 | Synthesized netlist on `cmap_land_point` from X beside the RTL, control outputs known after reset | passes | passes, 96 groups mapped | `make gate-cmap` |
 
@@ -284,7 +294,6 @@ Each figure names the make target that measured it.
 
 | Issue | Reason |
 |---|---|
-| At CLEAR or a geometry change, an ended visit that is still waiting for its row is dropped, where the interface specification (Section 5.3) and the model update it | Found by reading the design against the specification. No case reaches it, because the CLEAR and geometry cases run on a fast memory. A row after CLEAR holds nothing valid, so the drop loses no map data, but the specification and the design must be brought to one rule. |
 | The whole-block proof is bounded at depth 24 and reaches neither a row read after a row write nor a valid return | Beyond that depth, read-after-write order and ownership rest on the bound checkers in simulation, which run in every chained case. |
 | Row reads and row writes go one row at a time | With a slow memory, updates queue, accumulators stay held and groups go unaccumulated. Each is counted (CNT_ACC_HELD), and the rate target is met at the radar's repetition intervals. |
 | The count table and each accumulator sit in 1024 x 64 macros | The RAM wrapper tiles in 64-bit columns, so most of those bits are unused. |
@@ -292,6 +301,10 @@ Each figure names the make target that measured it.
 | Mutant rows M81 and M91 are waived | M81 changes only which free buffer a new visit takes first, which the interface specification leaves free, so no port shows it. M91 sets an entry of the buffer index space that no visit, row engine or slot ever holds. That is argued from the RTL and not proved with a miter. |
 | After its stimulus the chained testbench waits for the memory to go quiet under the run's overall cycle limit, not the lane watchdog | A fault that keeps the memory busy runs to that limit (40 million cycles by default, lowered per mutant row with `CMAP_MAX_CYCLES`). |
 | Resets in mid-burst are placed on a few memory seeds | The case items reset after a chosen W beat or AW handshake. A seeded sweep of slow-memory resets has not been run. |
+| A count-0 visit that ends without a row buffer waits for one | Its row is complete at once, but its update needs a buffer for the new row, so with every buffer held by row writes and reads it waits for one of them to finish. The model does not time this wait. |
+| A successor 40 to 60 cycles after a cut group is made only in the clutter map's own testbench | The detector sends at least 94 cycles from the last beat of a group to the next `tap_first` at L = 64, so the chained cases cannot place it. |
+| The chained testbench stops after 2,000 quiet memory cycles | That is shorter than one update at 1,024 map cells (up to 4,096 cycles), so a run could end while an update is still going. The cases at that size end with a gap long enough for their last update. |
+| The AXI valids fall between edges when `rst_n` falls | They are gated by `rst_n` itself because the memory port shares that reset as ARESETn and the protocol requires them low in reset. No running neighbour sees the change. |
 
 ## Documents
 
@@ -320,19 +333,14 @@ detector's timing measurement, the coverage of each block, the formal proofs
 and the mutant table. The stages run side by side on `nproc` cores and share
 their job slots, and every run keeps its log under build/. `make elab` also
 fails on any read that can pass the end of an array. `.ci/run` installs what
-these need and calls `make check`. The last full run of `.ci/run` on a clean clone with an empty HOME took
-49 minutes on 8 cores and passed 7 of its 8 stages. The detector's coverage
-stage failed because its test-plan reader took three formal cover names of
-the plot extractor for detector cover points. Those names are now quoted in
-the test plan, and the coverage report on the runs of that check then
-passes (99.9% lines, 99.8% branches, 96 of 96 points). The stage was not run
-again on its own.
+these need and calls `make check`. The last full run of `.ci/run` on a
+clean clone with an empty HOME took 33 minutes on 8 cores and passed all 8
+of its stages.
 
 A plot extractor or clutter map case that fails would be listed in
 dv/plx/known_failures.txt or dv/cmap/known_failures.txt with its reason,
-and `make test-plx` or `make test-cmap` reports it without failing. The
-plot extractor's list holds `plx_flush_many_at_free` and the clutter map's
-is empty. Each target fails on a listed case that passes as on an unlisted
+and `make test-plx` or `make test-cmap` reports it without failing. Both
+lists are empty. Each target fails on a listed case that passes as on an unlisted
 case that fails.
 
 `scripts/mutants.py run -j N` runs N mutant rows at a time. A row that does
@@ -351,7 +359,8 @@ measurement (`make perf-plx`) and the random scenes on further seeds
 (`make plx-soak`). For the clutter map they are its synthesis
 (`make synth-cmap`), layout (`make pnr-cmap`, 4 minutes), the gate-level run
 (`make gate-cmap`), the rate measurement (`make perf-cmap`) and the
-statistics (`make stats-cmap`). Each was run with the results above. The
+statistics (`make stats-cmap`). Each was run with the results above, on the
+RTL that their rows name. The
 commands of the synthesis tool, the router, the simulator and the
 equivalence checker are kept in tools/, whose README gives their versions
 and which tool runs each step.
