@@ -87,6 +87,7 @@ synchronizer changed, which leaves every decision unchanged.
 | Log2 converter error against double precision | 0.002 log2 units | 0.00055 | `make test-log2` |
 | Pfa, 32 censoring points, full row | 0.7e-3 to 1.4e-3 | 0.857e-3 to 1.146e-3 | `make stats` |
 | False censoring, 32 censoring points, full row | 0.6e-2 to 1.6e-2 | 0.841e-2 to 1.153e-2 | `make stats` |
+| Pfa and false censoring of the edge rows, 32 censoring points, 5,712 or 8,160 cells each | reported | Pfa 0 to 1.96e-3, false censoring 0.560e-2 to 1.397e-2 | `make stats` |
 | OS in Gaussian noise against the closed form | within 3 standard errors | +0.49 and -1.21 | `make stats` |
 | Backward censoring with six interferers at 35 dB in every window, N = 36, p = 24 | bit for bit against the model | passes, N - d >= 6 in every full window for ACOSD and ACCAD | `make test-top` (`backward_interferers`) |
 | Top-level runs with the map return from a testbench responder, every CMAP_MODE, and a fall of `rst_n` between edges with no output changing before the next edge | all pass | 72 of 72 runs, 36 on each simulator | `make test-top` |
