@@ -165,8 +165,8 @@ that does not pass, each with its reason.
 
 The figures below were measured on the RTL of release 1.1 at PLOT_MAX = 256
 unless stated. Release 1.1 changes only the reset synchronizer in the top,
-so the rate and soak figures measured on release 1.0 stand for it, as
-their rows say. Each names the make target that
+so the soak figure measured on release 1.0 stands for it, as its row
+says. Each names the make target that
 measured it.
 
 | Item | Target | Result | Make target |
@@ -175,11 +175,11 @@ measured it.
 | Unit tests of the input, run, association, report and register units | all pass | all pass | `make test-plx-units` |
 | Random scenes, 40 further seeds of each of the six themes, Verilator, release 1.0 | all pass | 240 of 240 runs | `make plx-soak PLX_SOAK_SEEDS=40 PLX_SIMS=verilator` |
 | Chained scenes behind `pk_cfar` with random sink backpressure, ten scenes and one run with the link held | all pass | all pass | `make test-plx` |
-| Flush of PLOT_MAX open plots, release 1.0 | at most PLOT_MAX cycles | 128 cycles at PLOT_MAX = 128, 256 at 256 | `make perf-plx` |
-| Walk of PLOT_MAX open plots, each with a live boundary above it, release 1.0 | one cycle per plot | 142 cycles for 128 plots, 270 for 256, with the pass pipeline | `make perf-plx` |
-| Input hold behind the detector against the hold the input FIFO is sized for, 2 PLOT_MAX + 32, release 1.0 | at most 288 cycles (PLOT_MAX = 128), 544 (256) | 272 and 528 cycles | `make perf-plx` |
-| Input FIFO peak and `s_axis_tready` low cycles, release 1.0 | tready never falls | 3 of 64 entries (128), 15 of 128 (256), 0 cycles | `make perf-plx` |
-| Worst pass at L = 64 against the detector's sweep time, release 1.0 | within 589 cycles (597 with release 1.2 of the detector) | 516 cycles, 529 with the flush after it | `make perf-plx` |
+| Flush of PLOT_MAX open plots | at most PLOT_MAX cycles | 128 cycles at PLOT_MAX = 128, 256 at 256 | `make perf-plx` |
+| Walk of PLOT_MAX open plots, each with a live boundary above it | one cycle per plot | 142 cycles for 128 plots, 270 for 256, with the pass pipeline | `make perf-plx` |
+| Input hold behind the detector against the hold the input FIFO is sized for, 2 PLOT_MAX + 32 | at most 288 cycles (PLOT_MAX = 128), 544 (256) | 272 and 528 cycles | `make perf-plx` |
+| Input FIFO peak and `s_axis_tready` low cycles | tready never falls | 2 of 64 entries (128), 14 of 128 (256), 0 cycles | `make perf-plx` |
+| Worst pass at L = 64 against the detector's sweep time | within 597 cycles | 516 cycles, 529 with the flush after it | `make perf-plx` |
 | Line and branch coverage of rtl/plx/ | 90% | 99.9% and 97.7% | `make coverage-plx` |
 | Test-plan cover points of the plot extractor | all hit | 56 of 56 | `make coverage-plx` |
 | Association sequencing, close port and id pool | proved | unbounded by PDR at PLOT_MAX = 4 and 8, with the data comparisons of the pass left free | `make formal-plx` |
@@ -228,7 +228,7 @@ reductions and time.
 | The association's ids and lists checks are bounded (depth 32 and 31 at PLOT_MAX = 4, 23 and 22 at PLOT_MAX = 8, 48 at PLOT_MAX = 2 on a three-pass plan) | Three attempts did not close them. Induction fails because the place of every open id within a pass is not written as an invariant, and PDR on the reduced unit proved no ownership, count or budget property in 5 minutes. The depth-48 check follows one fixed order of item kinds over three passes, so it covers a narrow slice of the inputs. |
 | The cell conservation chain is open at the association | Its share is bounded at depth 20 and assumes runs of at most 3 cells that rise and stay inside live boundaries, which the run unit's proof does not establish. The lost count that the report proof assumes and the order of pass and flush ends that the input proof assumes are not proved of `pk_plx_asc`. |
 | `pk_plx_asc` is laid out whole at 52,000 cells | It routes with positive slack at both corners, so it was not split into pieces that would leave most of it out of any layout. Mapping its block queues to macros would bring it under 40,000 cells. The kit's own DRC and LVS decks were not run on the unit layouts. |
-| A pass and the flush after it can last longer than the detector's sweep at L = 4,096 | A pass lasts as long as the detector takes to send the sweep's records, so a flush after it delays the next sweep by up to 177 cycles. The backlog drains within the next pass (`make perf-plx`). |
+| A pass and the flush after it can last longer than the detector's sweep at L = 4,096 | A pass lasts as long as the detector takes to send the sweep's records, so a flush after it delays the next sweep by up to 169 cycles. The backlog drains within the next pass (`make perf-plx`). |
 | The input hold margin is 16 cycles at both sizes (528 of 544, 272 of 288) | The walk case with a live boundary above every plot is the worst measured. The FIFO depth is the specification's. |
 | CNT_REPORTED is raced only in its increment cycle and 3 cycles later, and CNT_DROPPED, CNT_REJECTED and CNT_PLOT_FULL reads are not raced | The cases place reads against CNT_RECORDS, CNT_INPUT_ERR and CNT_SWEEPS on both sides of the increment. The CNT_PLOT_FULL cycle in the interface specification was read from a probe run, not a committed case. |
 | `plx_reset_midsweep` runs as a plain case without its reset | It is not among the reset runs of `make test-plx`, so review rows X6 and X18 are covered by the other reset runs alone. |
